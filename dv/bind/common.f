@@ -1,0 +1,2 @@
+common/gt_fifo_sync_chk.sv
+common/gt_ram_sp_chk.sv

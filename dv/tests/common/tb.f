@@ -1,0 +1,2 @@
+gt_crc_tb.sv
+gt_secded_tb.sv

@@ -1,0 +1,2 @@
+-F common.f
+-F macros/macros.f
