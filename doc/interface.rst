@@ -1,0 +1,774 @@
+Giau-TRC interface specification
+================================
+
+Giau-TRC concentrates the trigger and readout data of one tile of 4 x 8 calorimeter towers. Tower ``t`` (0 to 31) sits at row ``t / 8`` and column ``t % 8``. Row 0 is the north edge of the tile and column 0 its west edge. Each tower has one trigger link (link ``t``), carrying five 14-bit strip sums per bunch crossing, and one readout link (link ``t``), carrying 25 crystal channels of six 16-bit samples per accepted event.
+
+The trigger path turns the 160 strips into 32 trigger primitives, four quadrant sums, a total energy with three window bits and the selective-readout classes, and sends them on two trigger output lanes at a fixed latency. The readout path keeps the trigger record of every crossing in a latency buffer. On a Level-1 accept (L1A) it collects one packet from each readout link, zero-suppresses it according to the selective-readout flags, filters the event on its readout energy and emits exactly one fragment per L1A on a 128-bit AXI4-Stream.
+
+This document specifies everything that is visible at the ports and registers. The reference model and the tests are written from it.
+
+Conventions
+-----------
+
+All arithmetic on unsigned fields is exact unless saturation or clamping is stated. ``clamp(x, lo, hi)`` limits ``x`` to the closed range. "Exceeds" and "above" mean strictly greater. Bit ``k`` of a field is its bit of weight ``2**k``. A 32-bit word is written ``{a, b}`` with ``a`` in the high bits, in the usual SystemVerilog concatenation order.
+
+CRC-16 is CRC-16-CCITT with polynomial 0x1021, initial value 0xFFFF, no reflection and no final XOR (the CRC-16/IBM-3740 parameter set, check value 0x29B1 for the ASCII string ``123456789``). Each 32-bit word is fed most significant bit first. CRC-32 is the zlib CRC-32 (``zlib.crc32``).
+
+Clock, reset and crossings
+--------------------------
+
+There is one clock, ``clk``, at 384 MHz. A bunch crossing is exactly 8 cycles. ``rst_n`` is an asynchronous active-low reset whose release is synchronized internally, so logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+While reset is asserted and in the cycle it is released, no port accepts a transfer: ``pready``, ``m_axis_tvalid`` and both trigger lane valids are low, and the link, halo and fast-command inputs are ignored. Reset clears every control state, counter, FIFO pointer, slot and histogram run, and returns every register to its reset value. RAM contents are not cleared. A RAM word that has not been written since reset never reaches an output or a decision (see `Latency buffer`_). There is one clock domain, so reset of the whole block is the only reset.
+
+The first fast-command strobe after reset starts crossing 0 at phase 0. From then on the phase counter runs 0 to 7 freely, and a crossing begins at every phase 0. Each crossing has a bunch count, an orbit count and a 16-bit crossing count (incremented by one per crossing, wrapping). These hold from the first cycle of the crossing to its last. The rules that change them are in `Timing and fast commands`_.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 8 54
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``clk``
+     - 1
+     - in
+     - core clock, 384 MHz
+   * - ``rst_n``
+     - 1
+     - in
+     - asynchronous active-low reset
+   * - ``tl_data_i``
+     - 32 x 32
+     - in
+     - trigger link words, link ``i`` in bits ``[32i+31:32i]``
+   * - ``tl_valid_i``
+     - 32
+     - in
+     - one bit per trigger link, word present this cycle
+   * - ``rl_data_i``
+     - 32 x 32
+     - in
+     - readout link words, link ``i`` in bits ``[32i+31:32i]``
+   * - ``rl_valid_i``
+     - 32
+     - in
+     - one bit per readout link
+   * - ``fc_cmd_i``
+     - 4
+     - in
+     - fast-command word, sampled with ``fc_strobe_i``
+   * - ``fc_strobe_i``
+     - 1
+     - in
+     - command strobe, once per crossing
+   * - ``halo_<d>_in_valid_i``
+     - 1
+     - in
+     - halo word present, ``<d>`` is one of n, ne, e, se, s, sw, w, nw
+   * - ``halo_<d>_in_stamp_i``
+     - 12
+     - in
+     - bunch count of the halo word
+   * - ``halo_<d>_in_edge_i``
+     - 8, 4 or 1
+     - in
+     - edge bits (8 for n and s, 4 for e and w, 1 for corners)
+   * - ``halo_<d>_out_valid_o``
+     - 1
+     - out
+     - this tile's halo word for neighbour ``<d>``
+   * - ``halo_<d>_out_stamp_o``
+     - 12
+     - out
+     - bunch count of the crossing
+   * - ``halo_<d>_out_edge_o``
+     - 8, 4 or 1
+     - out
+     - high-interest bits of this tile's edge towers
+   * - ``tt_data_o``
+     - 2 x 32
+     - out
+     - trigger output lanes, lane ``k`` in bits ``[32k+31:32k]``
+   * - ``tt_valid_o``
+     - 2
+     - out
+     - lane word valid
+   * - ``m_axis_tdata``
+     - 128
+     - out
+     - event fragment beat
+   * - ``m_axis_tkeep``
+     - 16
+     - out
+     - always 0xFFFF while ``m_axis_tvalid`` is high
+   * - ``m_axis_tlast``
+     - 1
+     - out
+     - last beat of a fragment
+   * - ``m_axis_tvalid``
+     - 1
+     - out
+     - beat valid
+   * - ``m_axis_tready``
+     - 1
+     - in
+     - downstream ready
+   * - ``throttle_o``
+     - 3
+     - out
+     - throttle state (`Throttle`_)
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1
+     - in
+     - APB4 control
+   * - ``paddr``
+     - 16
+     - in
+     - APB4 byte address
+   * - ``pwdata``
+     - 32
+     - in
+     - APB4 write data
+   * - ``pstrb``
+     - 4
+     - in
+     - APB4 byte strobes
+   * - ``pprot``
+     - 3
+     - in
+     - APB4 protection, ignored
+   * - ``prdata``
+     - 32
+     - out
+     - APB4 read data
+   * - ``pready``
+     - 1
+     - out
+     - APB4 ready
+   * - ``pslverr``
+     - 1
+     - out
+     - APB4 error
+   * - ``irq_o``
+     - 1
+     - out
+     - interrupt, level, high while any enabled status bit is set
+
+The stream holds ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` stable while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low, and never lowers ``m_axis_tvalid`` before the beat is taken.
+
+Timing and fast commands
+------------------------
+
+The fast-command word is sampled in the cycle of ``fc_strobe_i``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Command
+   * - 0
+     - L1A
+   * - 1
+     - BC0
+   * - 2
+     - resync
+   * - 3
+     - event-counter reset (ECR)
+
+A strobe belongs to the crossing that begins in its cycle. A strobe is expected at phase 0 of every crossing. A strobe at another phase, or phase 0 without a strobe, raises out-of-sync (``OOS_CAUSE.STROBE_PHASE`` or ``OOS_CAUSE.STROBE_MISSING``). The commands of a misplaced strobe are executed in the crossing in progress, and a crossing without a strobe has no commands.
+
+A strobe that carries resync is accepted at any phase and redefines phase 0, so the timing can be recovered after the timing receiver relocks. The crossing then in progress is cut short, and the strobe begins a new crossing. The trigger path skips the capture of any crossing that would begin less than 8 cycles after the previous capture, so one crossing may have no trigger output frame and no latency-buffer record. An L1A that later reads that record finds it stale (see `Latency buffer`_). The phase shift also moves the trigger output frames by the same number of cycles.
+
+Bunch and orbit counts change at the start of every crossing except the first after reset, which has bunch 0, orbit 0 and crossing count 0. With ``N`` the applied orbit length (register ``ORBIT_LEN``, 64 to 4,096) and ``b`` the previous bunch count:
+
+* A crossing whose strobe carries BC0 has bunch count 0. If the timing has been synchronized by an earlier BC0 and ``b`` is not ``N - 1``, out-of-sync is raised (``OOS_CAUSE.BC0_EARLY``).
+* A crossing without BC0 has bunch count ``b + 1``, or 0 when ``b`` is ``N - 1``. If the timing is synchronized and the count wraps to 0 without BC0, out-of-sync is raised (``OOS_CAUSE.BC0_MISSING``).
+* The orbit count increments at every crossing whose bunch count is 0, whether reached by BC0 or by the wrap.
+* The first BC0 after reset synchronizes the timing and raises nothing.
+
+Out-of-sync sets the throttle to ``OUT_OF_SYNC`` until the next resync. ``STATUS.RUNNING`` is set once the first strobe has arrived and ``STATUS.SYNCED`` once the first BC0 has.
+
+Shadowed registers are applied in the cycle after the strobe of a crossing carrying BC0 (see `Registers`_). The trigger path applies them on the aligned crossing that carries BC0, as described in `Configuration changes at BC0`_.
+
+Trigger links
+-------------
+
+Each trigger link delivers at most one 32-bit word per cycle, with ``tl_valid_i`` high. Words with valid low are ignored and do not count. A frame is 8 consecutive valid words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Content
+   * - 0
+     - header: ``{8'hBC, 11'b0, bc0, bunch[11:0]}``
+   * - 1 to 5
+     - strip ``k = word - 1`` in bits ``[13:0]``, other bits zero
+   * - 6
+     - reserved, zero
+   * - 7
+     - ``{16'b0, crc[15:0]}``, the CRC-16 of words 0 to 6
+
+A frame is good when word 0 carries the marker 0xBC in bits ``[31:24]`` and the CRC-16 of words 0 to 6 equals bits ``[15:0]`` of word 7. The marker bits are zero in every other word, so any word can be tested as a header. Bits that the table shows as zero are not checked beyond the CRC.
+
+Framing is defined on the valid words of a link, numbered from reset. The frame ending at word ``k`` is words ``k - 7`` to ``k``, and its position is ``k mod 8``. The receiver evaluates the frame ending at every word, so every position is tested at once.
+
+* The hunter keeps a count of consecutive good frames for each of the 8 positions. A good frame at a position adds one, saturating at 3, and a bad frame sets it to 0.
+* An unlocked link locks on the frame that brings its position's count to 3. That frame is delivered as good.
+* A locked link delivers a record for every frame at its locked position. A good frame resets the consecutive bad count. A bad frame gives zero strips with the error flag and adds one to the consecutive bad count. When that count reaches ``LRX_CFG.UNLOCK_COUNT`` (1 to 15, 0 acts as 1), the link unlocks, and that bad frame's record carries both the error and unlocked flags.
+* While locked, a good frame at another position that brings that position's count to 3 moves the lock there at once, and that frame is delivered as good. A word slip therefore recovers on the third clean frame, whatever the unlock count.
+* An unlocked link presents a record with zero strips, bunch 0 and the unlocked flag.
+
+A record carries the five strips, the header's bunch count and BC0 flag, the error flag and the unlocked flag. A frame at the locked position completes its record two cycles after its word 7 arrives. Every bad frame at the locked position counts in the link's ``BAD_FRAMES`` counter, and every unlock counts in ``LOCK_LOSSES``, sets the link's bit in ``LRX_LOCK_LOST`` and raises ``IRQ_STATUS.LOCK_LOST``. ``LRX_LOCKED`` shows the lock state of every link.
+
+Alignment
+---------
+
+Once per crossing, in the cycle whose phase equals ``TIMING_CFG.CAPTURE_PHASE``, the newest record of every link is captured. The newest record includes one that completes in the capture cycle. A locked link that has delivered no new record since the previous capture is captured again with its previous record. This is the capture of crossing ``X``, where ``X`` is the crossing count of the capture cycle. Capture starts in the first crossing after reset.
+
+Each link has a delay ``d`` of 0 to 15 crossings (registers ``LINK_DELAY0`` to ``LINK_DELAY3``). The aligned crossing of capture ``X`` takes, for every link, the record captured ``d`` captures earlier. Captures before the first after reset give an unlocked record. The aligned crossing carries:
+
+* the tag crossing count ``X``,
+* the aligned bunch count ``B = (bunch(X) - TIMING_CFG.BX_OFFSET) mod N``,
+* the BC0 tag, set when ``B`` is 0,
+* for every link, the five strips and a link flag that is set when the record is in error or unlocked or has a bunch mismatch.
+
+A link has a bunch mismatch when its record is neither in error nor unlocked and its bunch count differs from ``B``. A mismatch keeps the strips as received, sets the link flag and counts in the link's ``MISMATCHES`` counter.
+
+Histogram alignment
+~~~~~~~~~~~~~~~~~~~
+
+A histogram run measures the phase of every link from an orbit gap. It starts on the first BC0 after a write of ``CMD.HIST_START`` and lasts ``HIST_CFG.ORBITS`` orbits (1 to 255, 0 acts as 1). ``HIST_STATUS.BUSY`` is set from the write until the run ends.
+
+The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count.
+
+During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which an occupied position follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
+
+When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` and keeps its delay. The new delays are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3`` and applied at the next BC0, when ``HIST_STATUS.APPLIED`` is set.
+
+The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
+
+Primitive generator
+-------------------
+
+The primitive generator works on the aligned crossing. Raw strip ``r = 5 * link + k`` is strip ``k`` of a link, and its flag is the link flag. Slot ``s`` (0 to 159) takes raw strip ``STRIP_MAP[s]``. A map entry of 160 or more gives the slot a zero sample and no flag. The map resets to ``STRIP_MAP[s] = s``. Tower ``t`` owns slots ``5t`` to ``5t + 4`` in order.
+
+Each slot keeps its own history of input samples ``x[n]`` and filtered values ``f[n]``, where ``n`` counts aligned crossings. Reset clears the history to zero. The FIR output is:
+
+.. code-block:: text
+
+   y[n] = sum(tap[i] * x[n - i] for i in 0..5)      (tap[5] is taken as 0 in 5-tap mode)
+   f[n] = clamp(y[n] >> TPG_CFG.SHIFT, 0, 65535)     (arithmetic shift of the signed sum)
+
+Taps are signed 10-bit two's-complement values. ``f`` equals ``scipy.signal.lfilter(taps, [1], x)`` shifted and clamped. The peak finder gives:
+
+.. code-block:: text
+
+   p[n] = f[n - 1]   if f[n - 1] > f[n - 2] and f[n - 1] >= f[n]
+   p[n] = 0          otherwise
+
+so the primitive of crossing ``n`` reports the peak of crossing ``n - 1``. This one-crossing offset is part of the definition, as the FIR's own delay is.
+
+For tower ``t`` with peaks ``p0`` to ``p4`` of its slots:
+
+* ``Et = min(65535, p0 + p1 + p2 + p3 + p4)``.
+* The tower is in error at crossing ``n`` when any of its slots had its flag set in any of crossings ``n - 7`` to ``n``.
+* ``best = max(p0 + p1, p1 + p2, p2 + p3, p3 + p4)``. The fine-grain bit is set when ``Et > TPG_FG_MIN`` and ``256 * best < TPG_CFG.FG_RATIO * Et``. A ratio of 230 stands for 0.90.
+* The compressed energy uses the 16 segments of ``SEGMENT0`` to ``SEGMENT15``. Segment ``j`` is the largest index with ``START[j] <= Et``. If no segment qualifies, the result is 0. Otherwise ``cet = min(255, BASE[j] + (((Et - START[j]) * SLOPE[j]) >> 8))``.
+
+The primitive of a tower is ``cet`` (8 bits) and the fine-grain bit. The reset table is ``START[j] = 4096 j``, ``BASE[j] = 16 j`` and ``SLOPE[j] = 1``, which gives ``cet = Et >> 8``.
+
+Total energy
+------------
+
+The quadrant sums add the linear ``Et`` of eight towers each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quadrant
+     - Towers
+   * - 0
+     - rows 0 and 1, columns 0 to 3 (towers 0 to 3 and 8 to 11)
+   * - 1
+     - rows 0 and 1, columns 4 to 7 (towers 4 to 7 and 12 to 15)
+   * - 2
+     - rows 2 and 3, columns 0 to 3 (towers 16 to 19 and 24 to 27)
+   * - 3
+     - rows 2 and 3, columns 4 to 7 (towers 20 to 23 and 28 to 31)
+
+Each quadrant sum is 19 bits. The total is ``clamp(q0 + q1 + q2 + q3 - TET_OFFSET, 0, 2**21 - 1)``, where ``TET_OFFSET`` is a signed 22-bit value. The window bits are ``above_min = total > TET_MIN``, ``above_max = total > TET_MAX`` and ``in_window = above_min and not above_max``.
+
+Trigger output
+--------------
+
+Each lane sends 8 words per aligned crossing, one per cycle, with ``tt_valid_o`` high. Lane 0 and lane 1 send their word ``w`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Word
+     - Lane 0
+     - Lane 1
+   * - 0 to 3
+     - ``cet`` of towers ``4w`` to ``4w + 3``, tower ``4w + j`` in bits ``[8j+7:8j]``
+     - ``cet`` of towers ``16 + 4w`` to ``16 + 4w + 3``, same packing
+   * - 4
+     - fine-grain bits, tower ``t`` in bit ``t``
+     - ``{11'b0, total[20:0]}``
+   * - 5
+     - ``{bc0_tag, bunch[11:0], q0[18:0]}``
+     - ``{13'b0, q2[18:0]}``
+   * - 6
+     - ``{in_window, above_max, above_min, 10'b0, q1[18:0]}``
+     - ``{13'b0, q3[18:0]}``
+   * - 7
+     - ``{tower_error[15:0], crc[15:0]}``
+     - ``{tower_error[31:16], crc[15:0]}``
+
+Each lane's CRC-16 covers its words 0 to 6 followed by the 16 bits ``[31:16]`` of its word 7, most significant bit first. The bunch count and BC0 tag are those of the aligned crossing.
+
+Latency
+~~~~~~~
+
+Word 0 of the output frame of capture ``X`` leaves exactly 30 cycles after the capture cycle. A frame completes its record two cycles after its last word, so for a link at delay 0 whose last word of crossing ``n`` arrives two cycles before the capture, the first output word leaves 32 cycles after that last word. The latency holds on every crossing, with bad frames, unlock and mismatch included. After reset, output frames start with the first capture, and ``tt_valid_o`` is high for 8 cycles of every crossing from then on, except across a resync phase shift.
+
+Configuration changes at BC0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT*``, ``TET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. The filter histories are kept across a change.
+
+Selective readout
+-----------------
+
+Each tower is classed from its ``Et`` against its own thresholds in ``SRP_THR0`` to ``SRP_THR31``: high when ``Et > HIGH``, medium when ``Et > LOW`` and not high, low otherwise. A tower in error is treated as high interest.
+
+The high-interest set ``H`` holds the high towers and the towers in error. The halo ports extend the tile with virtual towers around it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Edge bits
+     - Out bit ``k`` is set when
+     - In bit ``k`` stands for position
+   * - n
+     - 8
+     - tower (0, k) is in ``H``
+     - (-1, k)
+   * - s
+     - 8
+     - tower (3, k) is in ``H``
+     - (4, k)
+   * - e
+     - 4
+     - tower (k, 7) is in ``H``
+     - (k, 8)
+   * - w
+     - 4
+     - tower (k, 0) is in ``H``
+     - (k, -1)
+   * - ne
+     - 1
+     - tower (0, 7) is in ``H``
+     - (-1, 8)
+   * - se
+     - 1
+     - tower (3, 7) is in ``H``
+     - (4, 8)
+   * - sw
+     - 1
+     - tower (3, 0) is in ``H``
+     - (4, -1)
+   * - nw
+     - 1
+     - tower (0, 0) is in ``H``
+     - (-1, -1)
+
+Positions are (row, column). Every out port sends one word per aligned crossing, with ``valid`` high for one cycle, ``stamp`` equal to the aligned bunch count and the edge bits. All eight out ports send in the same cycle, a fixed number of cycles after the capture.
+
+An in port keeps the newest word received for each value of ``stamp mod 16``. The halo of aligned crossing ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for ``B`` are sent, in the same cycle of the crossing. The port's halo is on time when the stored word for ``B mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing.
+
+A tower's 3 x 3 neighbourhood holds the positions at most one row and one column away. The flag of tower (r, c) is the first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flag
+     - Rule
+   * - FORCED (3)
+     - a tower in error lies in its 3 x 3, or an enabled port with a missing halo has any position in its 3 x 3
+   * - HIGH_NB (2)
+     - a high tower lies in its 3 x 3, or an on-time halo bit of an enabled port is set at a position in its 3 x 3
+   * - MEDIUM (1)
+     - the tower is medium
+   * - LOW (0)
+     - otherwise
+
+A missing halo on port n thus forces the whole of row 0, and one on a corner port forces the corner tower. LOW towers are read at the normal zero-suppression threshold. MEDIUM, HIGH_NB and FORCED towers are read at the minimal threshold.
+
+Latency buffer
+--------------
+
+The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
+
+An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency reads records that are not yet written, which the stamp check then reports. Each part is decoded on its own:
+
+* A single-bit error is corrected and counted in ``L1B_ECC_SINGLE``, and the header status records it.
+* A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts in ``L1B_ECC_DOUBLE`` or ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
+* A bad primitive part gives zeros in the trigger block.
+* A bad flag part gives every flag FORCED, every class 0 and every error bit 0 in the flag block and in zero suppression, so an error widens readout.
+
+``INJECT`` flips one or two bits of codeword 0 of the next written part for tests.
+
+Events
+------
+
+Every L1A gets a 24-bit event number, the next in sequence, and exactly one fragment. An ECR sets the next event number to 0, before an L1A in the same crossing. An L1A is:
+
+* lost when the L1A FIFO (64 entries) is full or the throttle is ``FULL`` after an earlier loss,
+* normal when the throttle is ``READY`` or ``WARNING`` and one of the 8 derandomizer slots is free,
+* empty otherwise.
+
+Normal and empty events take one L1A FIFO entry, which holds the event number, type, the bunch and orbit counts of the L1A crossing, the slot of a normal event and the trigger record read from the latency buffer. Entries leave the FIFO when their fragment has been sent.
+
+The first lost L1A sets the throttle to ``FULL``, and from then on every L1A is lost until the next resync. Lost events are recorded as runs of consecutive event numbers in the order of the output, so every lost L1A still gives a lost fragment with its own number in its place. While the throttle is ``FULL`` an ECR is deferred to the next resync, which zeroes the event number anyway. The run structure, its depth and its limits are given in :doc:`event_protocol`.
+
+Slots are allocated and released in event order, as a ring of 8. A normal event broadcasts its slot, event number, bunch count and the 32 flags of its record to every readout input. The ring index, event number and bunch of every open slot are held centrally. A slot is released when every builder has passed its event and the energy filter has decided it.
+
+Readout links
+-------------
+
+A readout link delivers at most one 32-bit word per cycle with ``rl_valid_i`` high. A packet is 78 valid words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 0
+     - header: ``{8'hA5, event[23:0]}``
+   * - 1
+     - ``{8'h00, bunch[11:0], length[11:0]}``, length is the number of data words, 75
+   * - 2 to 76
+     - data word ``2 + 3c + j`` of channel ``c`` (0 to 24) holds samples ``2j`` (bits ``[15:0]``) and ``2j + 1`` (bits ``[31:16]``) for ``j`` in 0 to 2
+   * - 77
+     - trailer: ``{8'hDA, 8'h00, crc[15:0]}``, the CRC-16 of words 0 to 76
+
+Front ends keep bit 15 of every sample clear, so that no data word carries a marker. A word whose bits ``[31:24]`` equal 0xA5 is a header wherever it appears. The front end sends one packet per L1A, in L1A order, including L1As that this tile made empty or lost, with the bunch count of the L1A crossing. It starts a packet no earlier than 3 crossings after the L1A crossing.
+
+Packet checks
+~~~~~~~~~~~~~
+
+When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until the link closes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - matches the oldest open slot
+     - the packet fills that slot
+   * - matches a younger open slot
+     - every older open slot is closed as missing (counted in ``MISSING``), then the packet fills the matched slot
+   * - matches no open slot
+     - the packet is discarded, counted in ``HEADER_MISMATCH``
+   * - length field not 75, trailer marker not at word 77, or a header marker inside the packet
+     - the slot is closed with error and its data dropped, counted in ``LENGTH``; a header marker starts the new packet
+   * - CRC mismatch
+     - the slot is closed with error and its data dropped, counted in ``CRC``
+   * - a word that is not a header outside a packet
+     - discarded, counted in ``STRAY_WORDS``
+   * - slot not closed ``RIN_TIMEOUT`` crossings after its L1A crossing
+     - closed as timed out at the start of that crossing, counted in ``TIMEOUT``
+
+A packet with both a length and a CRC error counts as a length error. A packet whose trailer arrives within 4 cycles of its slot's timeout may close either way. A closed slot with any error raises ``IRQ_STATUS.READOUT_ERROR``.
+
+Zero suppression
+~~~~~~~~~~~~~~~~
+
+The settings in force for an event (mode, thresholds and force mask) are those active in the crossing after its L1A crossing, when its slot is opened. A channel's peak is the largest of its six samples. The channel is kept when:
+
+* ``ZS_CFG.MODE`` is 0 (off), or
+* its bit in the link's ``FORCE_MASK`` is set (a forced channel), or
+* the mode is 1 (global) and the peak exceeds ``ZS_THR.NORMAL``, or
+* the mode is 2 or 3 (selective) and the peak exceeds ``ZS_THR.NORMAL`` for a LOW flag, ``ZS_THR.MINIMAL`` for any other flag.
+
+For each event and link, the readout input keeps the kept mask, the sum of the peaks of all kept channels, the number of forced channels and the number of other kept channels.
+
+Readout energy filter
+---------------------
+
+When every link has closed a slot, the event's readout energy is:
+
+.. code-block:: text
+
+   E = clamp(sum of kept peaks - forced * FILTER_PEDESTAL + others * FILTER_THR_LOSS, 0, 2**28 - 1)
+
+summed over links whose packet closed without error. The bits ``above_min = E > FILTER_MIN``, ``above_max = E > FILTER_MAX`` and ``in_window`` are formed from the active pair, which ``CMD.FILTER_LATCH`` copies from ``FILTER_MIN_STAGE`` and ``FILTER_MAX_STAGE``. An event with any link closed as missing, timed out or in error is incomplete: it always passes and its header status says so. When ``FILTER_CFG.ENABLE`` is set and a complete event is not in window, the event is rejected. Its blocks are discarded, its slot is released and a two-beat rejected fragment is sent. The decision uses the active pair at the time the last link closes, so software latches new thresholds while no event is pending or accepts either pair for events in flight.
+
+Fragments
+---------
+
+A fragment is a sequence of 128-bit beats with ``tkeep`` 0xFFFF and ``tlast`` on its last beat. Word ``k`` of a beat occupies ``tdata[32k+31:32k]``. For the CRC-32, the bytes of a beat are taken in order ``tdata[7:0]`` first, ``tdata[127:120]`` last, so the CRC is ``zlib.crc32`` of ``b''.join(beat.to_bytes(16, 'little'))``.
+
+Header beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - ``{8'hF0, event[23:0]}``
+   * - 1
+     - ``{type[2:0], 17'b0, bunch[11:0]}``, bunch count of the L1A crossing
+   * - 2
+     - orbit count of the L1A crossing
+   * - 3
+     - ``{status[15:0], length[15:0]}``, length in beats including header and trailer
+
+Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. Status bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Meaning
+   * - 0
+     - primitive part had a corrected single error
+   * - 1
+     - primitive part bad
+   * - 2
+     - flag part had a corrected single error
+   * - 3
+     - flag part bad
+   * - 4
+     - filter enabled when decided
+   * - 5, 6, 7
+     - readout energy above_min, above_max, in_window
+   * - 8
+     - readout energy incomplete
+   * - 15 to 9
+     - zero
+
+Lost and flushed fragments carry bunch, orbit and status zero. Empty fragments carry their L1A's bunch and orbit and the latency-buffer status bits. Rejected fragments also carry bits 4 to 8.
+
+A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
+
+Trigger block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - Content
+   * - 0
+     - ``cet`` of towers 0 to 15, tower ``t`` in byte ``t`` (word ``t / 4``, bits ``[8(t%4)+7:8(t%4)]``)
+   * - 1
+     - ``cet`` of towers 16 to 31, same packing
+   * - 2
+     - word 0 fine-grain bits, word 1 tower error bits, word 2 ``{in_window, above_max, above_min, 16'b0, bc0_tag, bunch[11:0]}`` of the record, word 3 ``{11'b0, total[20:0]}``
+   * - 3
+     - words 0 to 3 ``{13'b0, q0}`` to ``{13'b0, q3}``
+
+Flag block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - Content
+   * - 0
+     - words 0 and 1 the flags of towers 0 to 15 and 16 to 31 (2 bits per tower, tower ``t`` at bits ``[2(t%16)+1:2(t%16)]``), words 2 and 3 the classes packed the same way
+   * - 1
+     - word 0 ``{4'b0, E[27:0]}``, word 1 ``{forced[15:0], others[15:0]}`` summed over the complete links, word 2 ``{24'b0, halo_missing[7:0]}``, word 3 zero
+
+A data block holds 32-bit words packed four to a beat, in order, the last beat padded with zero words:
+
+* a block header ``{8'hB0 + b, beats[7:0], status[15:0]}``, where ``b`` is the builder (row), ``beats`` the block length including its header beat, and ``status`` two bits per link ``8b + j`` at bits ``[2j+1:2j]``: 0 closed normally, 1 missing, 2 timed out, 3 error,
+* for each tower ``8b + j`` in order, a tower word ``{flag[1:0], ded, 4'b0, kept_mask[24:0]}``, where ``ded`` is set when a derandomizer double error was seen in one of its entries,
+* the channel words, three for each kept channel (``{s1, s0}``, ``{s3, s2}``, ``{s5, s4}``), for tower ``8b`` first and within a tower in ascending channel order.
+
+All eight tower words come before the first channel word. A link closed with missing, timeout or error has an empty kept mask. The flag in the tower word is the one used for suppression.
+
+Trailer beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - CRC-32 of all preceding beats of the fragment
+   * - 1
+     - ``{8'hF1, 8'h00, length[15:0]}``, beats actually sent including the trailer
+   * - 2
+     - bit 0 truncated, other bits zero
+   * - 3
+     - zero
+
+Every L1A gives exactly one fragment, in L1A order, with consecutive event numbers since the last resync or ECR.
+
+Throttle
+--------
+
+``throttle_o`` and ``STATUS.THROTTLE`` carry the state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Condition
+   * - 0
+     - READY
+     - no other condition
+   * - 1
+     - WARNING
+     - open slots, L1A FIFO entries or output occupancy at or above its ``THROTTLE_WARN`` field
+   * - 2
+     - BUSY
+     - open slots, L1A FIFO entries or output occupancy at or above its ``THROTTLE_BUSY`` field
+   * - 3
+     - FULL
+     - an L1A was lost since the last resync
+   * - 4
+     - OUT_OF_SYNC
+     - out-of-sync was raised since the last resync
+
+The highest code that applies is shown. Output occupancy is the fill, in beats, of the fullest block FIFO, counting blocks being written. ``OCCUPANCY`` shows it with its high-water mark. ``IRQ_STATUS.FULL`` and ``IRQ_STATUS.OUT_OF_SYNC`` are raised on entry to those states.
+
+Resync
+------
+
+A resync in crossing ``C`` is applied before an L1A in the same crossing, so that L1A becomes event 0 of the new sequence:
+
+1. A fragment in transmission (header beat presented on the stream, trailer not yet) ends after the beat being presented, which is still sent, with a trailer whose truncated bit is set, holding the length and CRC-32 of the beats before it.
+2. Every pending event, including lost runs, becomes a flushed event, and the L1A FIFO is freed at once. Each flushed event later gives a two-beat flushed fragment with its own event number, in order, ahead of the new events.
+3. The builders abort, the block FIFOs and slots are cleared, and the readout inputs drop packets in progress and close nothing.
+4. The next event number is 0 and the throttle returns to READY.
+
+Packets of events before the resync that arrive later match no slot and are discarded. An ECR without resync only zeroes the next event number.
+
+Registers
+---------
+
+The register map is in doc/registers.rst, generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped addresses and writes to unmapped or read-only addresses complete with ``pslverr`` and change nothing. Reads of the spy window take one extra wait state. Other accesses complete without wait states.
+
+Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
+
+Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair.
+
+Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. Status bits marked W1C clear when written with 1.
+
+Spy buffer
+~~~~~~~~~~
+
+``CMD.SPY_ARM`` arms the spy for the event number in ``SPY_CFG.EVENT``. The first 512 beats of that event's fragment are stored, whatever its type. ``SPY_STATUS`` reports armed, done, the number of beats stored and a truncation bit for a longer fragment. Beat ``b`` word ``k`` is read at ``0x2000 + 16 b + 4 k``. Done raises ``IRQ_STATUS.SPY_DONE``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - Error
+     - Block response
+     - Counter
+     - Status
+   * - bad trigger frame while locked
+     - zero strips, error flag, tower in error
+     - ``BAD_FRAMES``
+     -
+   * - lock lost
+     - zero strips, unlocked flag
+     - ``LOCK_LOSSES``
+     - ``IRQ LOCK_LOST``
+   * - bunch mismatch
+     - strips kept, tower in error
+     - ``MISMATCHES``
+     -
+   * - BC0 early or missing, strobe misplaced or missing
+     - throttle OUT_OF_SYNC
+     -
+     - ``OOS_CAUSE``, ``IRQ OUT_OF_SYNC``
+   * - halo late, missing or wrongly stamped
+     - edge towers FORCED
+     - ``HALO_COUNT``
+     - ``HALO_MISSING``, ``IRQ HALO_MISSING``
+   * - latency-buffer single error
+     - corrected
+     - ``L1B_ECC_SINGLE``
+     - header status
+   * - latency-buffer double error, stale row
+     - part bad, flags FORCED
+     - ``L1B_ECC_DOUBLE``, ``L1B_STALE``
+     - header status, ``IRQ ECC_DOUBLE``
+   * - L1A FIFO full
+     - lost fragment, throttle FULL
+     - ``LOST_COUNT``
+     - ``IRQ FULL``
+   * - readout header mismatch
+     - packet discarded
+     - ``HEADER_MISMATCH``
+     -
+   * - readout CRC or length
+     - slot closed with error
+     - ``CRC``, ``LENGTH``
+     - block status, ``IRQ READOUT_ERROR``
+   * - readout missing or timeout
+     - slot closed
+     - ``MISSING``, ``TIMEOUT``
+     - block status, ``IRQ READOUT_ERROR``
+   * - derandomizer single error
+     - corrected
+     - ``DERAND_SINGLE``
+     -
+   * - derandomizer double error
+     - data sent as read, tower marked
+     - ``DERAND_DOUBLE``
+     - tower word ``ded``
+   * - configuration parity
+     - word reloaded from last applied copy
+     - ``PARITY_STATUS``
+     - ``IRQ PARITY``
+
+Targets and test conditions
+---------------------------
+
+Orbits of 64 to 256 crossings are used in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Condition
+   * - primitive latency
+     - 32 cycles from the last word of crossing ``n`` on a delay-0 link whose record completes in the capture cycle to word 0 of the output frame, on every crossing, with bad frames and unlocks injected
+   * - throughput
+     - 1 MHz mean Poisson L1A (one L1A per 48 crossings on average) with at least 3 crossings between L1As, 25% random output backpressure, selective suppression, at most one high-interest tower per event; the throttle never goes past WARNING and the output occupancy high-water mark stays under 512 beats
+   * - suppression off
+     - the same traffic with ``ZS_CFG.MODE`` 0; the throttle reaches BUSY, and every L1A still gives a fragment
+   * - single bad frame
+     - only the crossing of the bad frame differs from a clean run
+   * - relock
+     - after a word slip the link is locked again at the end of the fourth clean frame, with ``UNLOCK_COUNT`` 15
+   * - resync
+     - the last beat of event 0's fragment leaves within 64 crossings of the resync crossing, starting from FULL with an L1A in the resync crossing
+
+The shower and noise model for the throughput target: every crystal sample is a pedestal of 100 counts plus Gaussian noise of 2 counts RMS, rounded and clamped to 0 to 32,767. Half of the events carry one shower in a random tower, with the shower's energy uniform between 1,000 and 20,000 counts. The shower's central crystal is a random crystal of that tower and receives 60% of the energy, and a crystal at Manhattan distance ``k`` crystals receives ``0.6 E exp(-k)``. The six samples of a crystal with amplitude ``A`` are ``A`` times 0, 0.3, 1.0, 0.7, 0.4 and 0.2 plus pedestal and noise. The trigger data mark the shower's tower high and no other tower. ``ZS_THR.MINIMAL`` is 110 (five noise RMS above pedestal) and ``ZS_THR.NORMAL`` is 140. The stress case with the minimal threshold at 0 is reported beside the target.
