@@ -280,7 +280,7 @@ For tower ``t`` with peaks ``p0`` to ``p4`` of its slots:
 * ``Et = min(65535, p0 + p1 + p2 + p3 + p4)``.
 * The tower is in error at crossing ``n`` when any of its slots had its flag set in any of crossings ``n - 7`` to ``n``.
 * ``best = max(p0 + p1, p1 + p2, p2 + p3, p3 + p4)``. The fine-grain bit is set when ``Et > TPG_FG_MIN`` and ``256 * best < TPG_CFG.FG_RATIO * Et``. A ratio of 230 stands for 0.90.
-* The compressed energy uses the 16 segments of ``SEGMENT0`` to ``SEGMENT15``. Segment ``j`` is the largest index with ``START[j] <= Et``. If no segment qualifies, the result is 0. Otherwise ``cet = min(255, BASE[j] + (((Et - START[j]) * SLOPE[j]) >> 8))``.
+* The compressed energy uses the 16 segments of ``SEGMENT_A`` and ``SEGMENT_B`` (index 0 to 15). Segment ``j`` is the largest index with ``START[j] <= Et``. If no segment qualifies, the result is 0. Otherwise ``cet = min(255, BASE[j] + (((Et - START[j]) * SLOPE[j]) >> 8))``.
 
 The primitive of a tower is ``cet`` (8 bits) and the fine-grain bit. The reset table is ``START[j] = 4096 j``, ``BASE[j] = 16 j`` and ``SLOPE[j] = 1``, which gives ``cet = Et >> 8``.
 
@@ -343,7 +343,7 @@ Word 0 of the output frame of capture ``X`` leaves exactly 30 cycles after the c
 Configuration changes at BC0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT*``, ``TET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. The filter histories are kept across a change.
+The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. The filter histories are kept across a change.
 
 Selective readout
 -----------------
