@@ -348,7 +348,7 @@ The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT
 Selective readout
 -----------------
 
-Each tower is classed from its ``Et`` against its own thresholds in ``SRP_THR0`` to ``SRP_THR31``: high when ``Et > HIGH``, medium when ``Et > LOW`` and not high, low otherwise. A tower in error is treated as high interest.
+Each tower is classed from its ``Et`` against its own thresholds in ``SRP_THR0`` to ``SRP_THR31``: high when ``Et > HIGH``, medium when ``Et > LOW`` and not high, low otherwise. A tower in error is treated as high interest. Its class is still formed from ``Et`` alone, and its error shows in its error bit and in the FORCED flags around it.
 
 The high-interest set ``H`` holds the high towers and the towers in error. The halo ports extend the tile with virtual towers around it:
 
@@ -394,7 +394,9 @@ The high-interest set ``H`` holds the high towers and the towers in error. The h
 
 Positions are (row, column). Every out port sends one word per aligned crossing, with ``valid`` high for one cycle, ``stamp`` equal to the aligned bunch count and the edge bits. All eight out ports send in the same cycle, a fixed number of cycles after the capture.
 
-An in port keeps the newest word received for each value of ``stamp mod 16``. The halo of aligned crossing ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for ``B`` are sent, in the same cycle of the crossing. The port's halo is on time when the stored word for ``B mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing.
+An in port keeps the newest word received for each value of ``stamp mod 16``. A stored word is emptied by the lookup that finds it on time, or else by the second lookup of its entry after it arrived, so a neighbour that stops sending is never taken for one that is on time an orbit later. The halo of aligned crossing ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for ``B`` are sent, in the same cycle of the crossing. The port's halo is on time when the stored word for ``B mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing. After ``HALO_DEADLINE`` is lowered, crossings whose lookup cycle has already passed get no flag part, so an L1A that reads them finds a stale flag part and forces every flag.
+
+With an orbit length that is not a multiple of 16, the last ``r = N mod 16`` bunches of an orbit share ring entries with bunches 0 to ``r - 1``. When ``r`` is smaller than the deadline, one of each such pair is counted missing at every orbit wrap and its towers are forced. This widens readout and never narrows it.
 
 A tower's 3 x 3 neighbourhood holds the positions at most one row and one column away. The flag of tower (r, c) is the first that applies:
 

@@ -1,0 +1,1 @@
+tet/gt_tet_chk.sv

@@ -1,0 +1,1 @@
+ttx/gt_ttx_chk.sv

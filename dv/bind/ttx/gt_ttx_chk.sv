@@ -1,0 +1,178 @@
+module gt_ttx_chk
+  import gt_pkg::*;
+// verilator lint_off UNUSEDSIGNAL
+// a checker reads only the fields that it checks
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      bxa_capture,
+    input logic                                      tpg_ttx_valid,
+    input logic                                      tet_ttx_valid,
+    input logic     [NUM_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
+    input logic     [NUM_LANES-1:0]                  ttx_lane_valid,
+    input logic                                      snapshot,
+    input gt_prim_t                                  prim_latest_q,
+    input gt_sums_t                                  sums_latest_q
+);
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam int unsigned FrameWords = LANE_WORDS;
+  localparam int unsigned HalfW = LINK_WORD_W / 2;
+
+  function automatic logic [CRC16_W-1:0] crc16_bits(
+      logic [CRC16_W-1:0] crc, logic [LINK_WORD_W-1:0] data, int unsigned width);
+    for (int index = int'(width) - 1; index >= 0; index--) begin
+      crc = {crc[14:0], 1'b0} ^ ({CRC16_W{crc[15] ^ data[index]}} & 16'h1021);
+    end
+    return crc;
+  endfunction
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  valid_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
+      {bxa_capture, tpg_ttx_valid, tet_ttx_valid, ttx_lane_valid}
+  ));
+
+  lanes_together_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ttx_lane_valid[0] == ttx_lane_valid[1]);
+
+  data_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ttx_lane_valid[0] |-> !$isunknown(
+      ttx_lane_data
+  ))
+  else $error("trigger output word unknown");
+
+  // captures are at least one crossing apart, so frames never overlap
+  capture_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bxa_capture |=> !bxa_capture [* CYCLES_PER_XING - 1])
+  else $error("two captures within one crossing");
+
+  // word 0 exactly 30 cycles after the capture, 8 words in a row
+  frame_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bxa_capture |-> ##CAPTURE_TO_OUTPUT ttx_lane_valid[0] [* FrameWords])
+  else $error("frame not sent 30 cycles after its capture");
+
+  logic [CAPTURE_TO_OUTPUT-1:0] capture_history_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_history_q <= '0;
+    end else begin
+      capture_history_q <= {capture_history_q[CAPTURE_TO_OUTPUT-2:0], bxa_capture};
+    end
+  end
+
+  frame_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && ttx_lane_valid[0] && !$past(
+      ttx_lane_valid[0]
+  ) |-> capture_history_q[CAPTURE_TO_OUTPUT-1])
+  else $error("frame without a capture");
+
+  // The k-th primitives and sums belong to the k-th capture, because every
+  // capture gives exactly one of each. The snapshot of frame k must hold
+  // the k-th of each, which shows that they are of the captured crossing
+  // and arrived in time.
+  int unsigned prim_count_q;
+  int unsigned sums_count_q;
+  int unsigned snapshot_count_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prim_count_q     <= 0;
+      sums_count_q     <= 0;
+      snapshot_count_q <= 0;
+    end else begin
+      prim_count_q     <= prim_count_q + int'(tpg_ttx_valid);
+      sums_count_q     <= sums_count_q + int'(tet_ttx_valid);
+      snapshot_count_q <= snapshot_count_q + int'(snapshot);
+    end
+  end
+
+  prim_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> prim_count_q == snapshot_count_q + 1)
+  else
+    $error(
+        "frame %0d takes primitives number %0d",
+        $sampled(
+            snapshot_count_q
+        ) + 1,
+        $sampled(
+            prim_count_q
+        )
+    );
+
+  sums_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> sums_count_q == snapshot_count_q + 1)
+  else
+    $error(
+        "frame %0d takes sums number %0d", $sampled(snapshot_count_q) + 1, $sampled(sums_count_q)
+    );
+
+  same_crossing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> prim_latest_q.tag == sums_latest_q.tag)
+  else
+    $error(
+        "primitives of crossing %0d with sums of crossing %0d",
+        $sampled(
+            prim_latest_q.tag.xing
+        ),
+        $sampled(
+            sums_latest_q.tag.xing
+        )
+    );
+
+  // regular captures carry consecutive crossings
+  next_crossing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot && $past(
+      snapshot, CYCLES_PER_XING
+  ) |-> prim_latest_q.tag.xing == $past(
+      prim_latest_q.tag.xing, CYCLES_PER_XING
+  ) + 1'b1)
+  else $error("regular captures of crossings that are not consecutive");
+
+  // lane crc recomputed from the words sent
+  logic [NUM_LANES-1:0][CRC16_W-1:0] crc_q;
+  int unsigned word_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q <= 0;
+      crc_q  <= {NUM_LANES{16'hFFFF}};
+    end else if (ttx_lane_valid[0]) begin
+      word_q <= (word_q == FrameWords - 1) ? 0 : word_q + 1;
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        crc_q[lane] <= (word_q == FrameWords - 1) ? 16'hFFFF :
+            crc16_bits(crc_q[lane], ttx_lane_data[lane], LINK_WORD_W);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    crc_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ttx_lane_valid[lane] && word_q == FrameWords - 1 |->
+        ttx_lane_data[lane][HalfW-1:0] == crc16_bits(
+        crc_q[lane], LINK_WORD_W'(ttx_lane_data[lane][LINK_WORD_W-1:HalfW]), HalfW
+    ))
+    else $error("lane %0d crc wrong", lane);
+  end
+
+endmodule
+
+bind gt_ttx gt_ttx_chk u_gt_ttx_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bxa_capture   (bxa_capture),
+    .tpg_ttx_valid (tpg_ttx_valid),
+    .tet_ttx_valid (tet_ttx_valid),
+    .ttx_lane_data (ttx_lane_data),
+    .ttx_lane_valid(ttx_lane_valid),
+    .snapshot      (snapshot),
+    .prim_latest_q (prim_latest_q),
+    .sums_latest_q (sums_latest_q)
+);

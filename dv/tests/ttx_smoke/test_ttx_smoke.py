@@ -1,0 +1,154 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+TOWERS = 32
+CAPTURE_TO_OUTPUT = 30
+# arrival window of primitives and sums after the capture
+EARLIEST, LATEST = 19, 26
+
+
+def pack(fields):
+    value = 0
+    for field, width in fields:
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def crc16(words_and_widths):
+    crc = 0xFFFF
+    for value, width in words_and_widths:
+        for index in reversed(range(width)):
+            feedback = ((crc >> 15) ^ (value >> index)) & 1
+            crc = (crc << 1) & 0xFFFF
+            if feedback:
+                crc ^= 0x1021
+    return crc
+
+
+def random_crossing(rng, xing, bunch):
+    return dict(bc0=int(bunch == 0), bunch=bunch, xing=xing,
+                error=rng.getrandbits(32), fine_grain=rng.getrandbits(32),
+                cet=[rng.getrandbits(8) for _ in range(TOWERS)],
+                quadrant=[rng.getrandbits(19) for _ in range(4)], total=rng.getrandbits(21),
+                above_min=rng.getrandbits(1), above_max=rng.getrandbits(1),
+                in_window=rng.getrandbits(1))
+
+
+def tag_fields(c):
+    return [(c["bc0"], 1), (c["bunch"], 12), (c["xing"], 16)]
+
+
+def prim_word(c):
+    return pack(tag_fields(c) + [(c["error"], 32), (c["fine_grain"], 32)]
+                + [(v, 8) for v in reversed(c["cet"])])
+
+
+def sums_word(c):
+    return pack(tag_fields(c) + [(q, 19) for q in reversed(c["quadrant"])]
+                + [(c["total"], 21), (c["above_min"], 1), (c["above_max"], 1),
+                   (c["in_window"], 1)])
+
+
+def expected_frame(c):
+    cet = c["cet"]
+    lanes = []
+    for lane in range(2):
+        words = [pack([(cet[16 * lane + 4 * w + j], 8) for j in reversed(range(4))])
+                 for w in range(4)]
+        if lane == 0:
+            words += [c["fine_grain"],
+                      pack([(c["bc0"], 1), (c["bunch"], 12), (c["quadrant"][0], 19)]),
+                      pack([(c["in_window"], 1), (c["above_max"], 1), (c["above_min"], 1),
+                            (0, 10), (c["quadrant"][1], 19)])]
+        else:
+            words += [c["total"], c["quadrant"][2], c["quadrant"][3]]
+        error_half = (c["error"] >> (16 * lane)) & 0xFFFF
+        crc = crc16([(w, 32) for w in words] + [(error_half, 16)])
+        words.append((error_half << 16) | crc)
+        lanes.append(words)
+    return list(zip(*lanes))
+
+
+async def reset(dut):
+    dut.rst_n.value = 0
+    dut.bxa_capture.value = 0
+    dut.tpg_ttx_valid.value = 0
+    dut.tet_ttx_valid.value = 0
+    dut.tpg_ttx_prim.value = 0
+    dut.tet_ttx_sums.value = 0
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+async def run_frames(dut, rng, captures, spacing):
+    """Captures at the given spacing, results at random times in the window."""
+    schedule = {}
+    expected = {}
+    capture_cycles = []
+    cycle = 0
+    capture = 10
+    for index in range(captures):
+        capture_cycles.append(capture)
+        capture += spacing(rng)
+    for index, capture in enumerate(capture_cycles):
+        c = random_crossing(rng, index & 0xFFFF, index % 64)
+        schedule.setdefault(capture, {})["capture"] = 1
+        schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["prim"] = prim_word(c)
+        schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["sums"] = sums_word(c)
+        for word, pair in enumerate(expected_frame(c)):
+            expected[capture + CAPTURE_TO_OUTPUT + word] = pair
+
+    end = capture_cycles[-1] + CAPTURE_TO_OUTPUT + 12
+    words = 0
+    while cycle < end:
+        await FallingEdge(dut.clk)
+        cycle += 1
+        valid = int(dut.ttx_lane_valid.value)
+        if cycle in expected:
+            assert valid == 3, f"cycle {cycle}: valid {valid}, a frame word is due"
+            data = int(dut.ttx_lane_data.value)
+            got = (data & 0xFFFFFFFF, data >> 32)
+            want = expected.pop(cycle)
+            assert got == want, f"cycle {cycle}: lanes {got[0]:08x} {got[1]:08x}, " \
+                f"want {want[0]:08x} {want[1]:08x}"
+            words += 1
+        else:
+            assert valid == 0, f"cycle {cycle}: valid outside a frame"
+
+        events = schedule.pop(cycle, {})
+        dut.bxa_capture.value = events.get("capture", 0)
+        dut.tpg_ttx_valid.value = int("prim" in events)
+        dut.tet_ttx_valid.value = int("sums" in events)
+        dut.tpg_ttx_prim.value = events.get("prim", rng.getrandbits(349))
+        dut.tet_ttx_sums.value = events.get("sums", rng.getrandbits(129))
+    assert not expected
+    return words
+
+
+@cocotb.test()
+async def regular_frames(dut):
+    """One capture per crossing, results anywhere in the arrival window."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    await reset(dut)
+    words = await run_frames(dut, rng, 300, lambda r: 8)
+    assert words == 300 * 8
+
+
+@cocotb.test()
+async def shifted_frames(dut):
+    """Captures further apart, as after a resync phase shift."""
+    rng = random.Random(cocotb.RANDOM_SEED + 100)
+    await reset(dut)
+    words = await run_frames(dut, rng, 200, lambda r: 8 if r.random() < 0.7 else r.randint(9, 20))
+    assert words == 200 * 8
+
+
+@cocotb.test()
+async def crc_check_value(dut):
+    """The lane crc follows CRC-16/IBM-3740."""
+    assert crc16([(b, 8) for b in b"123456789"]) == 0x29B1

@@ -1,0 +1,1 @@
+gt_tet.sv
