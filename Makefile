@@ -52,7 +52,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model regs clean
 all: lint test elab
 
 lint:
@@ -78,6 +78,10 @@ test:
 
 model:
 	$(MAKE) -C model
+
+# register package, C header and register manual from sw/gt_regs.yaml
+regs:
+	python3 sw/gen_regs.py
 
 clean:
 	rm -rf $(BUILD)

@@ -651,7 +651,7 @@ Throttle
      - OUT_OF_SYNC
      - out-of-sync was raised since the last resync
 
-The highest code that applies is shown. Output occupancy is the fill, in beats, of the fullest block FIFO, counting blocks being written. ``OCCUPANCY`` shows it with its high-water mark. ``IRQ_STATUS.FULL`` and ``IRQ_STATUS.OUT_OF_SYNC`` are raised on entry to those states.
+The highest code that applies is shown. Output occupancy is the fill, in beats, of the fullest block FIFO, counting blocks being written. ``OCCUPANCY`` shows it with its high-water mark. ``IRQ_STATUS.FULL`` is raised by every lost L1A and ``IRQ_STATUS.OUT_OF_SYNC`` by every out-of-sync cause, whichever state is shown.
 
 Resync
 ------
@@ -668,18 +668,25 @@ Packets of events before the resync that arrive later match no slot and are disc
 Registers
 ---------
 
-The register map is in doc/registers.rst, generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped addresses and writes to unmapped or read-only addresses complete with ``pslverr`` and change nothing. Reads of the spy window take one extra wait state. Other accesses complete without wait states.
+The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Reads of the spy window take one extra wait state. Other accesses complete without wait states.
 
 Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
 
 Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair.
 
-Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. Status bits marked W1C clear when written with 1.
+Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``, which also clears ``PARITY_STATUS.COUNT`` and the occupancy high-water mark. Status bits marked W1C clear when written with 1. Where requests meet in one cycle the outcome is:
+
+* a W1C write and an event that sets the same bit leave the bit set,
+* a counter clear and a counted event leave the counter at zero,
+* an auto-align delay write and a software write to ``LINK_DELAY`` leave the bytes that software wrote, and the other bytes from auto-align,
+* ``CMD.SPY_ARM`` and a stream beat restart the spy, and the beat is not stored.
+
+``ORBIT_LEN`` reads back as written, and the clamped value is used. ``INJECT`` target 4 acts when written and reads back as 0. ``INJECT_ADDR`` may name the staging or the active address of a shadowed register, and a bit outside its fields flips nothing. ``PARITY_STATUS.LAST_ADDR`` holds the staging address of the repaired word.
 
 Spy buffer
 ~~~~~~~~~~
 
-``CMD.SPY_ARM`` arms the spy for the event number in ``SPY_CFG.EVENT``. The first 512 beats of that event's fragment are stored, whatever its type. ``SPY_STATUS`` reports armed, done, the number of beats stored and a truncation bit for a longer fragment. Beat ``b`` word ``k`` is read at ``0x2000 + 16 b + 4 k``. Done raises ``IRQ_STATUS.SPY_DONE``.
+``CMD.SPY_ARM`` arms the spy for the event number in ``SPY_CFG.EVENT``. The first 512 beats of that event's fragment are stored, whatever its type. ``SPY_STATUS`` reports armed, done, the number of beats stored and a truncation bit for a longer fragment. Beat ``b`` word ``k`` is read at ``0x2000 + 16 b + 4 k``. Beats not yet stored read as zero. Done raises ``IRQ_STATUS.SPY_DONE``.
 
 Errors
 ------

@@ -6,17 +6,20 @@ module gt_rst_sync #(
     output logic rst_sync_n
 );
 
-  logic [STAGES-1:0] sync_q;
+  logic [STAGES-2:0] sync_q;
+  logic              release_q;
 
   // asserts at once, releases after STAGES rising edges
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= '0;
+      sync_q    <= '0;
+      release_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      sync_q    <= {sync_q, 1'b1};
+      release_q <= sync_q[STAGES-2];
     end
   end
 
-  assign rst_sync_n = sync_q[STAGES-1];
+  assign rst_sync_n = release_q;
 
 endmodule

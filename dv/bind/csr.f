@@ -1,0 +1,3 @@
+csr/gt_csr_chk.sv
+csr/gt_csr_spy_chk.sv
+csr/gt_csr_counters_chk.sv

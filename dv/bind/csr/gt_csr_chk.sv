@@ -1,0 +1,120 @@
+module gt_csr_chk
+  import gt_regs_pkg::*;
+  import gt_csr_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  psel,
+    input logic                                  penable,
+    input logic                                  pwrite,
+    input logic [        ADDR_W-1:0]             paddr,
+    input logic [        DATA_W-1:0]             prdata,
+    input logic                                  pready,
+    input logic                                  pslverr,
+    input logic                                  irq_o,
+    input logic                                  write_valid,
+    input logic                                  apply,
+    input logic [  SHADOW_WORDS-1:0]             inject_hit,
+    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] staging,
+    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] applied,
+    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] active,
+    input logic                                  repair,
+    input logic [SHADOW_INDEX_W-1:0]             repair_index,
+    input logic [SHADOW_INDEX_W-1:0]             scrub_index
+);
+
+  logic                      spy_window;
+  logic                      repair_check_q;
+  logic [SHADOW_INDEX_W-1:0] repair_index_q;
+  logic [        DATA_W-1:0] repair_expected_q;
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit                        started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  assign spy_window = paddr >= SPY_DATA_ADDR
+      && paddr < SPY_DATA_ADDR + ADDR_W'(SPY_DATA_COUNT * SPY_DATA_STRIDE);
+
+  // APB port
+  ready_in_reset_a :
+  assert property (@(posedge clk) started_q && !rst_n |-> !pready)
+  else $error("pready high in reset");
+
+  ready_in_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("pready outside an access phase");
+
+  error_with_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("pslverr without pready");
+
+  one_wait_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
+  else $error("access longer than one wait state");
+
+  wait_only_for_spy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready && $past(
+      psel && !penable && rst_n
+  ) |-> !pwrite && spy_window && paddr[1:0] == 2'b00)
+  else $error("wait state on an access outside the spy window");
+
+  read_data_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && pready && !pwrite |-> !$isunknown(
+      {prdata, pslverr}
+  ))
+  else $error("read data unknown");
+
+  outputs_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown({pready, irq_o}));
+
+  write_in_transfer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> pready && pwrite && !pslverr)
+  else $error("register write outside a completing write transfer");
+
+  // shadow copies
+  apply_loads_active_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apply && !(|inject_hit) |=> active == $past(
+      staging
+  ) && applied == $past(
+      staging
+  ))
+  else $error("active copies differ from staging after the apply");
+
+  always_ff @(posedge clk) begin
+    repair_check_q    <= repair && !apply && !inject_hit[repair_index];
+    repair_index_q    <= repair_index;
+    repair_expected_q <= applied[repair_index];
+  end
+
+  repair_from_applied_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repair_check_q |-> active[repair_index_q] == repair_expected_q)
+  else $error("repair did not reload the last applied copy");
+
+  scrub_index_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_index < SHADOW_INDEX_W'(SHADOW_WORDS));
+
+endmodule
+
+bind gt_csr gt_csr_chk u_gt_csr_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .irq_o       (irq_o),
+    .write_valid (apb_regs_write.valid),
+    .apply       (tcd_shadow_apply),
+    .inject_hit  (u_shadow.inject_hit_q),
+    .staging     (u_shadow.staging_q),
+    .applied     (u_shadow.applied_q),
+    .active      (shadow_active),
+    .repair      (scrub_shadow_repair),
+    .repair_index(scrub_shadow_repair_index),
+    .scrub_index (u_scrub.index_s0_q)
+);

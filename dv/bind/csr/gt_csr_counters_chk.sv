@@ -1,0 +1,37 @@
+module gt_csr_counters_chk
+  import gt_pkg::*;
+  import gt_csr_pkg::*;
+#(
+    parameter int unsigned NUM_COUNTERS = 8
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 clear,
+    input logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count
+);
+
+  // every counter only grows, saturates at its top value and clears to zero
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    counter_grows_a :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear |=> count[index] >= $past(
+        count[index]
+    ) && count[index] <= $past(
+        count[index]
+    ) + 1)
+    else $error("counter %0d stepped by more than one or wrapped", index);
+
+    counter_clears_a :
+    assert property (@(posedge clk) disable iff (!rst_n) clear |=> count[index] == '0)
+    else $error("counter %0d not cleared", index);
+  end
+
+endmodule
+
+bind gt_csr_counters gt_csr_counters_chk #(
+    .NUM_COUNTERS(3 * NUM_LINKS + 8 * NUM_LINKS + NUM_HALO_PORTS + 6)
+) u_gt_csr_counters_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(ctrl_counter_clear),
+    .count({bad_frames_q, lock_losses_q, mismatches_q, rl_count_q, halo_count_q, single_count_q})
+);

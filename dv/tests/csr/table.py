@@ -1,0 +1,28 @@
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+CSR = ["rtl/common.f", "rtl/macros/macros.f", "dv/bind/common.f", "rtl/csr/csr.f", "dv/bind/csr.f"]
+
+TESTS = [
+    dict(name="csr_map", toplevel="gt_csr", filelists=CSR, module="test_csr_map"),
+    dict(name="csr_shadow", toplevel="gt_csr", filelists=CSR, module="test_csr_shadow"),
+    dict(name="csr_status", toplevel="gt_csr", filelists=CSR, module="test_csr_status"),
+    dict(name="csr_spy", toplevel="gt_csr", filelists=CSR, module="test_csr_spy"),
+    dict(name="csr_map_two_state", toplevel="gt_csr", filelists=CSR, module="test_csr_map",
+         seeds=[1, 2], two_state="gt_csr",
+         env={"COCOTB_TEST_FILTER": "reset_values|access_types|reset_mid_transfer"}),
+    dict(name="csr_spy_two_state", toplevel="gt_csr", filelists=CSR, module="test_csr_spy",
+         seeds=[3], two_state="gt_csr"),
+]
+
+# the same register tests through the top level, once every unit of it is present
+TOP = ["rtl/gt_top.f"] + sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv/bind").glob("*.f"))
+TOP_READY = all((ROOT / "rtl" / unit / f"{unit}.f").exists()
+                for unit in ("tcd", "lrx", "bxa", "tpg", "tet", "srp", "ttx", "l1b", "rin", "evb"))
+if TOP_READY:
+    TESTS += [
+        dict(name="csr_top_map", toplevel="gt_top", filelists=TOP, module="test_csr_map"),
+        dict(name="csr_top_shadow", toplevel="gt_top", filelists=TOP, module="test_csr_shadow",
+             env={"COCOTB_TEST_FILTER": "apply_at_bc0|scrub_repairs_from_applied|filter_latch"
+                                        "|hist_start_pulse"}),
+    ]

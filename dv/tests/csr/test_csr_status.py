@@ -1,0 +1,321 @@
+"""Status registers, sticky W1C bits, interrupt and error counters."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from csr_env import HIST_STATUS, L1B_EVENTS, OOS_CAUSE, RL_EVENTS, TIMING, TL_EVENTS, Env
+
+NUM_LINKS = 32
+THROTTLE_FULL = 3
+THROTTLE_OUT_OF_SYNC = 4
+RL_NAMES = ["crc", "length", "timeout", "missing", "header_mismatch", "stray_word",
+            "derand_single", "derand_double"]
+RL_FIELDS = {"crc": ("RL_COUNT_A", "CRC"), "length": ("RL_COUNT_A", "LENGTH"),
+             "timeout": ("RL_COUNT_B", "TIMEOUT"), "missing": ("RL_COUNT_B", "MISSING"),
+             "header_mismatch": ("RL_COUNT_C", "HEADER_MISMATCH"),
+             "stray_word": ("RL_COUNT_C", "STRAY_WORDS"),
+             "derand_single": ("RL_COUNT_D", "DERAND_SINGLE"),
+             "derand_double": ("RL_COUNT_D", "DERAND_DOUBLE")}
+SINGLE_FIELDS = {"ecc_single": "L1B_ECC_SINGLE", "ecc_double": "L1B_ECC_DOUBLE",
+                 "stale": "L1B_STALE", "empty_event": "EMPTY_COUNT", "lost_event": "LOST_COUNT"}
+
+
+def bit(places, name, index=0):
+    lsb, width, _ = places[name]
+    return 1 << (lsb + index * width)
+
+
+class Events:
+    """Random event pulses on every counted input, with their expected counts."""
+
+    def __init__(self, env):
+        self.env = env
+        self.tl = {name: [0] * NUM_LINKS for name in ("bad_frame", "lock_lost")}
+        self.mismatch = [0] * NUM_LINKS
+        self.rl = {name: [0] * NUM_LINKS for name in RL_NAMES}
+        self.halo = [0] * 8
+        self.single = {name: 0 for name in SINGLE_FIELDS}
+        self.reject = 0
+
+    async def drive(self, cycles, probability):
+        dut = self.env.dut
+        rng = self.env.random
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            tl = mismatch = rl = halo = l1b = 0
+            for link in range(NUM_LINKS):
+                for name in self.tl:
+                    if rng.random() < probability:
+                        tl |= bit(TL_EVENTS, name) << (3 * link)
+                        self.tl[name][link] += 1
+                if rng.random() < probability:
+                    mismatch |= 1 << link
+                    self.mismatch[link] += 1
+                for name in RL_NAMES:
+                    if rng.random() < probability:
+                        rl |= bit(RL_EVENTS, name) << (8 * link)
+                        self.rl[name][link] += 1
+            for port in range(8):
+                if rng.random() < probability:
+                    halo |= 1 << port
+                    self.halo[port] += 1
+            for name in self.single:
+                if rng.random() < probability:
+                    l1b |= bit(L1B_EVENTS, name)
+                    self.single[name] += 1
+            reject = int(rng.random() < probability)
+            self.reject += reject
+            dut.lrx_csr_events.value = tl
+            dut.bxa_csr_mismatch.value = mismatch
+            dut.rin_csr_events.value = rl
+            dut.srp_csr_halo_missing.value = halo
+            dut.l1b_csr_events.value = l1b
+            dut.evb_csr_reject.value = reject
+        await RisingEdge(dut.clk)
+        for name in ("lrx_csr_events", "bxa_csr_mismatch", "rin_csr_events",
+                     "srp_csr_halo_missing", "l1b_csr_events", "evb_csr_reject"):
+            getattr(dut, name).value = 0
+        await self.env.cycles(3)
+
+    async def check(self, cap=0xFFFF):
+        env = self.env
+
+        def expect(value):
+            return min(value, cap)
+
+        for link in range(NUM_LINKS):
+            reg = env.reg("TL_COUNT_A")
+            word = await env.read(reg.addrs[link])
+            assert reg.field_value(word, "BAD_FRAMES") == expect(self.tl["bad_frame"][link])
+            assert reg.field_value(word, "LOCK_LOSSES") == expect(self.tl["lock_lost"][link])
+            reg = env.reg("TL_COUNT_B")
+            word = await env.read(reg.addrs[link])
+            assert reg.field_value(word, "MISMATCHES") == expect(self.mismatch[link]), f"link {link}"
+            words = {}
+            for name in RL_NAMES:
+                reg_name, field = RL_FIELDS[name]
+                reg = env.reg(reg_name)
+                if reg_name not in words:
+                    words[reg_name] = await env.read(reg.addrs[link])
+                value = reg.field_value(words[reg_name], field)
+                assert value == expect(self.rl[name][link]), f"link {link} {name}: {value}"
+        for port in range(8):
+            reg = env.reg("HALO_COUNT")
+            assert await env.read(reg.addrs[port]) == expect(self.halo[port]), f"halo port {port}"
+        for name, reg_name in SINGLE_FIELDS.items():
+            value = await env.read_reg(reg_name)
+            assert value == expect(self.single[name]), f"{reg_name}: {value}"
+        assert await env.read_reg("REJECT_COUNT") == expect(self.reject)
+
+
+@cocotb.test()
+async def counters_count_and_clear(dut):
+    """Every counter counts its own event pulses, and COUNTER_CLEAR clears them all."""
+    env = Env(dut)
+    await env.start()
+    events = Events(env)
+    await events.drive(300, 0.2)
+    await events.check()
+    await env.command("COUNTER_CLEAR")
+    await Events(env).check()
+
+
+@cocotb.test()
+async def counters_saturate(dut):
+    """Counters stop at 0xFFFF under a held event."""
+    env = Env(dut)
+    await env.start()
+    held = 0x10000 + 20
+    await RisingEdge(dut.clk)
+    dut.bxa_csr_mismatch.value = 1 << 5
+    dut.lrx_csr_events.value = bit(TL_EVENTS, "bad_frame") << (3 * 30)
+    dut.rin_csr_events.value = 0xFF << (8 * 9)
+    dut.srp_csr_halo_missing.value = 1 << 2
+    dut.l1b_csr_events.value = (1 << 5) - 1
+    dut.evb_csr_reject.value = 1
+    await env.cycles(held)
+    for name in ("lrx_csr_events", "bxa_csr_mismatch", "rin_csr_events",
+                 "srp_csr_halo_missing", "l1b_csr_events", "evb_csr_reject"):
+        getattr(dut, name).value = 0
+    await env.cycles(3)
+    assert await env.read(env.addr("TL_COUNT_B", 5)) == 0xFFFF
+    assert await env.read(env.addr("TL_COUNT_B", 4)) == 0
+    assert await env.read(env.addr("TL_COUNT_A", 30)) == 0xFFFF
+    for name in ("RL_COUNT_A", "RL_COUNT_B", "RL_COUNT_C", "RL_COUNT_D"):
+        assert await env.read(env.addr(name, 9)) == 0xFFFFFFFF, name
+    assert await env.read(env.addr("HALO_COUNT", 2)) == 0xFFFF
+    for name in list(SINGLE_FIELDS.values()) + ["REJECT_COUNT"]:
+        assert await env.read_reg(name) == 0xFFFF, name
+    await env.command("COUNTER_CLEAR")
+    assert await env.read(env.addr("RL_COUNT_C", 9)) == 0
+
+
+@cocotb.test()
+async def occupancy_high_water(dut):
+    """OCCUPANCY shows the current fill and its high-water mark until cleared."""
+    env = Env(dut)
+    await env.start()
+    reg = env.reg("OCCUPANCY")
+    rng = env.random
+    values = [rng.randrange(2048) for _ in range(50)]
+    for value in values:
+        await RisingEdge(dut.clk)
+        dut.evb_csr_occupancy.value = value
+    await env.cycles(3)
+    word = await env.read(reg.addrs[0])
+    assert reg.field_value(word, "CURRENT") == values[-1]
+    assert reg.field_value(word, "HIGH_WATER") == max(values)
+    dut.evb_csr_occupancy.value = 17
+    await env.command("COUNTER_CLEAR")
+    await env.cycles(3)
+    word = await env.read(reg.addrs[0])
+    assert reg.field_value(word, "HIGH_WATER") == 17
+
+
+@cocotb.test()
+async def status_registers(dut):
+    """Read-only status words show the unit states in their fields."""
+    env = Env(dut)
+    await env.start()
+    rng = env.random
+    for _ in range(5):
+        throttle = rng.randrange(5)
+        running, synced = rng.randrange(2), rng.randrange(2)
+        bunch, orbit, event = rng.getrandbits(12), rng.getrandbits(32), rng.getrandbits(24)
+        locked = rng.getrandbits(32)
+        busy, done, applied = rng.randrange(2), rng.randrange(2), rng.randrange(2)
+        no_gap, out_of_range = rng.getrandbits(32), rng.getrandbits(32)
+        phases = [rng.getrandbits(8) for _ in range(NUM_LINKS)]
+        await RisingEdge(dut.clk)
+        dut.tcd_csr_throttle.value = throttle
+        dut.tcd_csr_running.value = running
+        dut.tcd_csr_synced.value = synced
+        dut.tcd_timing.value = (bunch << TIMING["bunch"][0]) | (orbit << TIMING["orbit"][0])
+        dut.l1b_csr_next_event.value = event
+        dut.lrx_csr_locked.value = locked
+        hist = (busy << HIST_STATUS["busy"][0]) | (done << HIST_STATUS["done"][0])
+        hist |= applied << HIST_STATUS["applied"][0]
+        hist |= no_gap << HIST_STATUS["no_gap"][0]
+        hist |= out_of_range << HIST_STATUS["out_of_range"][0]
+        hist |= sum(p << (HIST_STATUS["phase"][0] + 8 * link) for link, p in enumerate(phases))
+        dut.bxa_csr_hist_status.value = hist
+        await env.cycles(2)
+
+        status = env.reg("STATUS")
+        word = await env.read_reg("STATUS")
+        assert status.field_value(word, "THROTTLE") == throttle
+        assert status.field_value(word, "RUNNING") == running
+        assert status.field_value(word, "SYNCED") == synced
+        assert status.field_value(word, "HIST_BUSY") == busy
+        assert await env.read_reg("BUNCH") == bunch
+        assert await env.read_reg("ORBIT") == orbit
+        assert await env.read_reg("NEXT_EVENT") == event
+        assert await env.read_reg("LRX_LOCKED") == locked
+        hist_status = env.reg("HIST_STATUS")
+        word = await env.read_reg("HIST_STATUS")
+        assert [hist_status.field_value(word, f) for f in ("BUSY", "DONE", "APPLIED")] == [
+            busy, done, applied]
+        assert await env.read_reg("HIST_NO_GAP") == no_gap
+        assert await env.read_reg("HIST_OUT_OF_RANGE") == out_of_range
+        for index in range(8):
+            expected = sum(phases[4 * index + j] << (8 * j) for j in range(4))
+            assert await env.read(env.addr("HIST_PHASE", index)) == expected
+        assert await env.read_reg("ID") == env.reg("ID").resets[0]
+
+
+@cocotb.test()
+async def sticky_bits_and_interrupt(dut):
+    """W1C status bits set on events, clear on a written 1, and drive irq_o through the mask."""
+    env = Env(dut)
+    await env.start()
+    irq = env.reg("IRQ_STATUS")
+    oos = env.reg("OOS_CAUSE")
+
+    async def irq_status():
+        return await env.read(irq.addrs[0])
+
+    # out-of-sync causes
+    for name, field in (("bc0_early", "BC0_EARLY"), ("strobe_missing", "STROBE_MISSING")):
+        await env.pulse(dut.tcd_csr_oos_cause, bit(OOS_CAUSE, name))
+    await env.cycles(3)
+    word = await env.read(oos.addrs[0])
+    assert word == oos.place("BC0_EARLY", 1) | oos.place("STROBE_MISSING", 1)
+    await env.write(oos.addrs[0], oos.place("BC0_EARLY", 1))
+    assert await env.read(oos.addrs[0]) == oos.place("STROBE_MISSING", 1)
+
+    # throttle entries raise OUT_OF_SYNC and FULL once each
+    for state in (THROTTLE_FULL, THROTTLE_FULL, THROTTLE_OUT_OF_SYNC, 0):
+        await RisingEdge(dut.clk)
+        dut.tcd_csr_throttle.value = state
+        await env.cycles(3)
+    assert await irq_status() == irq.place("FULL", 1) | irq.place("OUT_OF_SYNC", 1)
+    await env.write(irq.addrs[0], 0xFFFFFFFF)
+    assert await irq_status() == 0
+
+    # one source at a time, each into its own bit
+    sources = [
+        ("LOCK_LOST", dut.lrx_csr_events, bit(TL_EVENTS, "lock_lost") << (3 * 17)),
+        ("ECC_DOUBLE", dut.l1b_csr_events, bit(L1B_EVENTS, "ecc_double")),
+        ("HALO_MISSING", dut.srp_csr_halo_missing, 1 << 6),
+        ("READOUT_ERROR", dut.rin_csr_events, bit(RL_EVENTS, "timeout") << (8 * 3)),
+        ("HIST_DONE", dut.bxa_csr_hist_status, bit(HIST_STATUS, "done")),
+    ]
+    for field, signal, value in sources:
+        await env.pulse(signal, value)
+        await env.cycles(3)
+        assert await irq_status() == irq.place(field, 1), field
+        assert int(dut.irq_o.value) == 0, "interrupt without its mask bit"
+        await env.write_reg("IRQ_MASK", irq.place(field, 1))
+        await FallingEdge(dut.clk)
+        assert int(dut.irq_o.value) == 1, field
+        await env.write_reg("IRQ_MASK", 0x1FF ^ irq.place(field, 1))
+        await FallingEdge(dut.clk)
+        assert int(dut.irq_o.value) == 0, field
+        await env.write(irq.addrs[0], irq.place(field, 1))
+        assert await irq_status() == 0
+        await env.write_reg("IRQ_MASK", 0)
+
+    # events that do not raise an interrupt
+    for signal, value in ((dut.rin_csr_events, 0x0F << (8 * 4)),
+                          (dut.l1b_csr_events, bit(L1B_EVENTS, "ecc_single")),
+                          (dut.lrx_csr_events, bit(TL_EVENTS, "bad_frame"))):
+        await env.pulse(signal, value)
+    await env.cycles(3)
+    assert await irq_status() == 0
+    assert await env.read_reg("LRX_LOCK_LOST") == 1 << 17
+    assert await env.read_reg("HALO_MISSING") == 1 << 6
+    await env.write_reg("LRX_LOCK_LOST", 1 << 17)
+    await env.write_reg("HALO_MISSING", 0xFF)
+    assert await env.read_reg("LRX_LOCK_LOST") == 0
+    assert await env.read_reg("HALO_MISSING") == 0
+
+
+@cocotb.test()
+async def event_wins_over_clear(dut):
+    """An event setting a bit in the cycle of the W1C write that clears it leaves the bit set."""
+    env = Env(dut)
+    await env.start()
+    reg = env.reg("HALO_MISSING")
+
+    async def clear_with_event(addr):
+        # the input is registered once, so a pulse in the setup cycle sets the
+        # bit at the edge that completes the write
+        env.apb.write_nowait(addr, 0xFFFFFFFF)
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.psel.value) and not int(dut.penable.value):
+                break
+        dut.srp_csr_halo_missing.value = 0x10
+        await FallingEdge(dut.clk)
+        dut.srp_csr_halo_missing.value = 0
+        await env.apb.wait()
+        await env.cycles(3)
+        return await env.read(addr)
+
+    irq = env.reg("IRQ_STATUS")
+    await env.pulse(dut.srp_csr_halo_missing, 0x81)
+    await env.cycles(3)
+    assert await clear_with_event(reg.addrs[0]) == 0x10, "missing halo in the clearing cycle lost"
+    assert await clear_with_event(irq.addrs[0]) == irq.place("HALO_MISSING", 1), "interrupt lost"
+    await env.write(reg.addrs[0], 0xFF)
+    assert await env.read(reg.addrs[0]) == 0
