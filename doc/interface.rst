@@ -426,8 +426,8 @@ An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**
 
 * A single-bit error is corrected and counted in ``L1B_ECC_SINGLE``, and the header status records it.
 * A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts in ``L1B_ECC_DOUBLE`` or ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
-* A bad primitive part gives zeros in the trigger block.
-* A bad flag part gives every flag FORCED, every class 0 and every error bit 0 in the flag block and in zero suppression, so an error widens readout.
+* A bad primitive part gives zeros in the trigger block, except its tower-error word, which comes from the flag part.
+* A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error bits in the trigger block, so an error widens readout.
 
 ``INJECT`` flips one or two bits of codeword 0 of the next written part for tests.
 
@@ -440,7 +440,7 @@ Every L1A gets a 24-bit event number, the next in sequence, and exactly one frag
 * normal when the throttle is ``READY`` or ``WARNING`` and one of the 8 derandomizer slots is free,
 * empty otherwise.
 
-Normal and empty events take one L1A FIFO entry, which holds the event number, type, the bunch and orbit counts of the L1A crossing, the slot of a normal event and the trigger record read from the latency buffer. Entries leave the FIFO when their fragment has been sent.
+Normal and empty events take one L1A FIFO entry, which holds the event number, type, the bunch and orbit counts of the L1A crossing, the slot of a normal event and the trigger record read from the latency buffer. An entry leaves the FIFO in the cycle its fragment's header beat is first presented on the stream.
 
 The first lost L1A sets the throttle to ``FULL``, and from then on every L1A is lost until the next resync. Lost events are recorded as runs of consecutive event numbers in the order of the output, so every lost L1A still gives a lost fragment with its own number in its place. While the throttle is ``FULL`` an ECR is deferred to the next resync, which zeroes the event number anyway. The run structure, its depth and its limits are given in :doc:`event_protocol`.
 
@@ -658,7 +658,7 @@ Resync
 
 A resync in crossing ``C`` is applied before an L1A in the same crossing, so that L1A becomes event 0 of the new sequence:
 
-1. A fragment in transmission (header beat presented on the stream, trailer not yet) ends after the beat being presented, which is still sent, with a trailer whose truncated bit is set, holding the length and CRC-32 of the beats before it.
+1. A fragment in transmission (header beat presented on the stream, trailer not yet) ends after the beat being presented, which is still sent, with a trailer whose truncated bit is set, holding the CRC-32 of the beats before it and the number of beats sent, the trailer included. The beat at which a fragment is cut depends on the cycle of the resync and on backpressure, so a checker accepts any prefix that contains the header beat.
 2. Every pending event, including lost runs, becomes a flushed event, and the L1A FIFO is freed at once. Each flushed event later gives a two-beat flushed fragment with its own event number, in order, ahead of the new events.
 3. The builders abort, the block FIFOs and slots are cleared, and the readout inputs drop packets in progress and close nothing.
 4. The next event number is 0 and the throttle returns to READY.

@@ -15,7 +15,10 @@ module gt_rst_sync #(
       sync_q    <= '0;
       release_q <= 1'b0;
     end else begin
-      sync_q    <= {sync_q, 1'b1};
+      sync_q[0] <= 1'b1;
+      for (int stage = 1; stage < STAGES - 1; stage++) begin
+        sync_q[stage] <= sync_q[stage-1];
+      end
       release_q <= sync_q[STAGES-2];
     end
   end
