@@ -180,7 +180,7 @@ The fast-command word is sampled in the cycle of ``fc_strobe_i``:
    * - 3
      - event-counter reset (ECR)
 
-A strobe belongs to the crossing that begins in its cycle. A strobe is expected at phase 0 of every crossing. A strobe at another phase, or phase 0 without a strobe, raises out-of-sync (``OOS_CAUSE.STROBE_PHASE`` or ``OOS_CAUSE.STROBE_MISSING``). The commands of a misplaced strobe are executed in the crossing in progress, and a crossing without a strobe has no commands.
+A strobe belongs to the crossing that begins in its cycle. A strobe is expected at phase 0 of every crossing. A strobe at another phase, or phase 0 without a strobe, raises out-of-sync (``OOS_CAUSE.STROBE_PHASE`` or ``OOS_CAUSE.STROBE_MISSING``). The L1A, resync and ECR of a misplaced strobe are executed in the crossing in progress. Its BC0 is ignored, because that crossing already has its bunch count. A crossing without a strobe has no commands.
 
 A strobe that carries resync is accepted at any phase and redefines phase 0, so the timing can be recovered after the timing receiver relocks. The crossing then in progress is cut short, and the strobe begins a new crossing. The trigger path skips the capture of any crossing that would begin less than 8 cycles after the previous capture, so one crossing may have no trigger output frame and no latency-buffer record. An L1A that later reads that record finds it stale (see `Latency buffer`_). The phase shift also moves the trigger output frames by the same number of cycles.
 
@@ -220,9 +220,9 @@ A frame is good when word 0 carries the marker 0xBC in bits ``[31:24]`` and the 
 Framing is defined on the valid words of a link, numbered from reset. The frame ending at word ``k`` is words ``k - 7`` to ``k``, and its position is ``k mod 8``. The receiver evaluates the frame ending at every word, so every position is tested at once.
 
 * The hunter keeps a count of consecutive good frames for each of the 8 positions. A good frame at a position adds one, saturating at 3, and a bad frame sets it to 0.
-* An unlocked link locks on the frame that brings its position's count to 3. That frame is delivered as good.
+* An unlocked link locks on a good frame after which its position's count is 3, a saturated count included. That frame is delivered as good.
 * A locked link delivers a record for every frame at its locked position. A good frame resets the consecutive bad count. A bad frame gives zero strips with the error flag and adds one to the consecutive bad count. When that count reaches ``LRX_CFG.UNLOCK_COUNT`` (1 to 15, 0 acts as 1), the link unlocks, and that bad frame's record carries both the error and unlocked flags.
-* While locked, a good frame at another position that brings that position's count to 3 moves the lock there at once, and that frame is delivered as good. A word slip therefore recovers on the third clean frame, whatever the unlock count.
+* While locked, a good frame at another position after which that position's count is 3 moves the lock there at once, and that frame is delivered as good. With two framings good at once the lock therefore moves on every frame. A word slip therefore recovers on the third clean frame, whatever the unlock count.
 * An unlocked link presents a record with zero strips, bunch 0 and the unlocked flag.
 
 A record carries the five strips, the header's bunch count and BC0 flag, the error flag and the unlocked flag. A frame at the locked position completes its record two cycles after its word 7 arrives. Every bad frame at the locked position counts in the link's ``BAD_FRAMES`` counter, and every unlock counts in ``LOCK_LOSSES``, sets the link's bit in ``LRX_LOCK_LOST`` and raises ``IRQ_STATUS.LOCK_LOST``. ``LRX_LOCKED`` shows the lock state of every link.
@@ -246,11 +246,11 @@ Histogram alignment
 
 A histogram run measures the phase of every link from an orbit gap. It starts on the first BC0 after a write of ``CMD.HIST_START`` and lasts ``HIST_CFG.ORBITS`` orbits (1 to 255, 0 acts as 1). ``HIST_STATUS.BUSY`` is set from the write until the run ends.
 
-The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count.
+The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count. Pass ``k`` of the run starts at window index 0 in orbit ``O0 + k`` and continues past BC0 when the window crosses it, so a bunch below ``WINDOW_START mod N`` belongs to the pass of the previous orbit. ``CMD.HIST_START`` during a run restarts it at the next BC0, and ``DONE`` and ``APPLIED`` clear on the command. The phases of the previous run stay readable until the new run ends.
 
 During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which an occupied position follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
 
-When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` and keeps its delay. The new delays are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3`` and applied at the next BC0, when ``HIST_STATUS.APPLIED`` is set.
+When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the next BC0, when ``HIST_STATUS.APPLIED`` is set.
 
 The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
 
@@ -343,7 +343,7 @@ Word 0 of the output frame of capture ``X`` leaves exactly 30 cycles after the c
 Configuration changes at BC0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. The filter histories are kept across a change.
+The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. With ``CAPTURE_PHASE`` 0 the capture of the BC0 crossing comes before the apply, so ``BX_OFFSET`` must then be at least 1. The filter histories are kept across a change.
 
 Selective readout
 -----------------

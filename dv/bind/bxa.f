@@ -1,0 +1,2 @@
+bxa/gt_bxa_chk.sv
+bxa/gt_bxa_hist_chk.sv

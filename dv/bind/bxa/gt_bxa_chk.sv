@@ -1,0 +1,74 @@
+module gt_bxa_chk
+  import gt_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input gt_link_rec_t [NUM_LINKS-1:0] lrx_bxa_rec,
+    input logic         [NUM_LINKS-1:0] lrx_bxa_rec_valid,
+    input logic                         bxa_capture,
+    input logic                         bxa_tpg_valid,
+    input logic                         aligned_bc0_tag,
+    input logic         [  BUNCH_W-1:0] aligned_bunch,
+    input logic         [NUM_LINKS-1:0] aligned_link_flag,
+    input logic         [NUM_LINKS-1:0] bxa_csr_mismatch,
+    input logic                         hist_busy,
+    input logic                         hist_done,
+    input logic                         bxa_csr_delay_write
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  // a record changes only in the cycle it completes
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    record_held_a :
+    assert property (started_q && !lrx_bxa_rec_valid[link] |-> $stable(lrx_bxa_rec[link]))
+    else $error("link %0d record changed without its valid", link);
+  end
+
+  capture_spacing_a :
+  assert property (bxa_capture |=> !bxa_capture [* CYCLES_PER_XING - 1])
+  else $error("captures less than a crossing apart");
+
+  aligned_offset_a :
+  assert property (started_q |-> bxa_tpg_valid == $past(bxa_capture, 2))
+  else $error("aligned crossing not two cycles after its capture");
+
+  mismatch_valid_a :
+  assert property ((|bxa_csr_mismatch)
+                   |-> bxa_tpg_valid && ((bxa_csr_mismatch & ~aligned_link_flag) == '0))
+  else $error("mismatch without an aligned crossing or its link flag");
+
+  bc0_tag_bunch_a :
+  assert property (bxa_tpg_valid && aligned_bc0_tag |-> aligned_bunch == '0)
+  else $error("BC0 tag on a crossing with a nonzero aligned bunch count");
+
+  run_state_a :
+  assert property (!(hist_busy && hist_done))
+  else $error("histogram busy and done together");
+
+  delay_write_a :
+  assert property (bxa_csr_delay_write |-> hist_done ##1 !bxa_csr_delay_write)
+  else $error("delay write outside the end of a run");
+
+endmodule
+
+bind gt_bxa gt_bxa_chk u_gt_bxa_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lrx_bxa_rec        (lrx_bxa_rec),
+    .lrx_bxa_rec_valid  (lrx_bxa_rec_valid),
+    .bxa_capture        (bxa_capture),
+    .bxa_tpg_valid      (bxa_tpg_valid),
+    .aligned_bc0_tag    (bxa_tpg_aligned.bc0_tag),
+    .aligned_bunch      (bxa_tpg_aligned.bunch),
+    .aligned_link_flag  (bxa_tpg_aligned.link_flag),
+    .bxa_csr_mismatch   (bxa_csr_mismatch),
+    .hist_busy          (bxa_csr_hist_status.busy),
+    .hist_done          (bxa_csr_hist_status.done),
+    .bxa_csr_delay_write(bxa_csr_delay_write)
+);

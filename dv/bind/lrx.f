@@ -1,0 +1,1 @@
+lrx/gt_lrx_chk.sv

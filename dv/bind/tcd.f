@@ -1,0 +1,1 @@
+tcd/gt_tcd_chk.sv

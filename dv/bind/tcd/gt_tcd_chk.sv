@@ -1,0 +1,93 @@
+module gt_tcd_chk
+  import gt_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input gt_timing_t    tcd_timing,
+    input gt_throttle_e  tcd_throttle,
+    input gt_oos_cause_t tcd_csr_oos_cause
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  running_sticky_a :
+  assert property (started_q && $past(tcd_timing.running) |-> tcd_timing.running)
+  else $error("timing stopped running");
+
+  start_phase_a :
+  assert property (tcd_timing.xing_start |-> tcd_timing.running && (tcd_timing.phase == PHASE_W'(1)))
+  else $error("crossing start away from phase 1");
+
+  phase_advance_a :
+  assert property (started_q && $past(
+      tcd_timing.running
+  ) && !tcd_timing.xing_start |-> tcd_timing.phase == PHASE_W'($past(
+      tcd_timing.phase
+  ) + 1'b1))
+  else $error("phase did not advance");
+
+  counts_hold_a :
+  assert property (started_q && !tcd_timing.xing_start |-> $stable(
+      {tcd_timing.bunch, tcd_timing.orbit, tcd_timing.xing}
+  ))
+  else $error("counts changed inside a crossing");
+
+  xing_count_a :
+  assert property (tcd_timing.xing_start && $past(
+      tcd_timing.running
+  ) |-> tcd_timing.xing == XING_W'($past(
+      tcd_timing.xing
+  ) + 1'b1))
+  else $error("crossing count skipped");
+
+  bunch_count_a :
+  assert property (tcd_timing.xing_start && (tcd_timing.bunch != '0)
+                   |-> tcd_timing.bunch == BUNCH_W'($past(
+      tcd_timing.bunch
+  ) + 1'b1))
+  else $error("bunch count jumped");
+
+  orbit_count_a :
+  assert property (tcd_timing.xing_start && $past(
+      tcd_timing.running
+  ) |-> tcd_timing.orbit == $past(
+      tcd_timing.orbit
+  ) + ORBIT_W'(tcd_timing.bunch == '0))
+  else $error("orbit count not following the bunch count");
+
+  commands_a :
+  assert property ((tcd_timing.bc0 || tcd_timing.resync) |-> tcd_timing.xing_start)
+  else $error("bc0 or resync outside a crossing start");
+
+  commands_running_a :
+  assert property ((tcd_timing.l1a || tcd_timing.ecr) |-> tcd_timing.running)
+  else $error("command before the first strobe");
+
+  bc0_bunch_a :
+  assert property (tcd_timing.bc0 |-> tcd_timing.bunch == '0)
+  else $error("bc0 crossing with a nonzero bunch count");
+
+  throttle_code_a :
+  assert property (tcd_throttle inside {THROTTLE_READY, THROTTLE_WARNING, THROTTLE_BUSY,
+                                        THROTTLE_FULL, THROTTLE_OUT_OF_SYNC})
+  else $error("throttle code out of range");
+
+  oos_throttle_a :
+  assert property ((|tcd_csr_oos_cause) |-> tcd_throttle == THROTTLE_OUT_OF_SYNC)
+  else $error("out-of-sync cause without the out-of-sync state");
+
+endmodule
+
+bind gt_tcd gt_tcd_chk u_gt_tcd_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tcd_timing       (tcd_timing),
+    .tcd_throttle     (tcd_throttle),
+    .tcd_csr_oos_cause(tcd_csr_oos_cause)
+);

@@ -1,0 +1,1 @@
+gt_bxa_tb.sv

@@ -1,0 +1,176 @@
+import cocotb
+
+from bxa_bench import BC0, LINKS, STRIPS, Bench, split
+
+OCCUPIED = (0, 50, 0, 0, 0)
+QUIET = (3, 0, 0, 0, 0)
+
+
+def occupied(record, level):
+    unlocked, error, _, strips = record
+    return not (unlocked or error) and any(strip > level for strip in strips)
+
+
+def histogram_model(bench, command_cycle):
+    """Phases by the specification, with a pass beginning at window index 0."""
+    start = next(e for e in bench.log
+                 if e["n"] >= command_cycle and e["begins"] and e["strobe"] and e["cmd"] & BC0)
+    cfg = start["cfg"]
+    length = min(max(cfg["orbit_len"], 64), 4096)
+    width = min(256, length)
+    window_start = cfg["window_start"] % length
+    orbits = cfg["orbits"] or 1
+    counts = {}
+    run = [0] * LINKS
+    found = [None] * LINKS
+    for entry in bench.expected_captures():
+        if entry["n"] < start["n"]:
+            continue
+        index = (entry["bunch"] - window_start) % length
+        run_pass = entry["orbit"] - start["orbit"] - (entry["bunch"] < window_start)
+        if run_pass >= orbits or (run_pass == orbits - 1 and index >= width):
+            break
+        if run_pass < 0 or index >= width:
+            continue
+        occupancy = [occupied(r, cfg["occupancy_level"]) for r in entry["records"]]
+        if run_pass == 0:
+            counts[index] = [int(o) for o in occupancy]
+        else:
+            counts[index] = [min(255, c + o) for c, o in zip(counts[index], occupancy)]
+        if run_pass == orbits - 1:
+            for link in range(LINKS):
+                if counts[index][link] <= cfg["near_empty"]:
+                    run[link] += 1
+                else:
+                    if found[link] is None and run[link] >= cfg["gap_len"]:
+                        found[link] = index
+                    run[link] = 0
+            if index == width - 1:
+                break
+    return start, found
+
+
+async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_length, late,
+                        gap_len=4, near_empty=0, auto_align=1, no_gap=()):
+    rng = bench.rng
+    bench.cfg.update(orbit_len=orbit_len, window_start=window_start, orbits=orbits, gap_len=gap_len,
+                     near_empty=near_empty, auto_align=auto_align)
+    length = bench.orbit_length()
+    complete = (bench.cfg["capture_phase"] - 1) % 8
+    command = None
+    write = applied_seen = None
+    busy_ok = True
+    n = 0
+    while True:
+        strobe = cmd = 0
+        phase = bench.next_phase(0, 0)
+        if phase in (None, 0):
+            strobe, cmd = bench.placed_strobe()
+        phase = bench.next_phase(strobe, cmd)
+        if phase == complete:
+            for link in range(LINKS):
+                bunch = (bench.timing.bunch - late[link]) % length
+                in_gap = (bunch - gap_start) % length < gap_length and link not in no_gap
+                record = (0, 0, bunch, QUIET if in_gap else OCCUPIED)
+                if rng.random() < 0.01:
+                    record = (0, 1, 0, (0,) * STRIPS)
+                bench.records[link] = record
+        hist_start = int(n == 37 + length * 8)
+        entry = await bench.cycle(strobe, cmd, hist_start)
+        if hist_start:
+            command = entry["n"]
+        out = entry["out"]
+        if command is not None and entry["n"] > command and not out["done"]:
+            busy_ok &= bool(out["busy"])
+        if out["delay_write"]:
+            write = entry
+        if write is not None and out["applied"] and applied_seen is None:
+            applied_seen = entry["n"]
+        if applied_seen is not None or (write is None and out["done"] and not auto_align):
+            break
+        n += 1
+        assert n < length * 8 * (orbits + 6), "histogram run did not finish"
+
+    start, found = histogram_model(bench, command)
+    done_at = next(e["n"] for e in bench.log if e["n"] > command and e["out"]["done"])
+    final = bench.log[-1]["out"]
+    dut = bench.dut
+    phases = split(int(dut.hist_phase.value), 8, LINKS)
+    no_gap_bits = int(dut.hist_no_gap.value)
+    out_of_range_bits = int(dut.hist_out_of_range.value)
+    assert busy_ok, "busy dropped before done"
+    assert not final["busy"] and final["done"]
+    for link in range(LINKS):
+        assert (no_gap_bits >> link) & 1 == int(found[link] is None), f"link {link} no-gap"
+        assert phases[link] == (found[link] or 0), f"link {link} phase {phases[link]} != {found[link]}"
+    latest = max((f for f in found if f is not None), default=0)
+    expected_delays, expected_range = [], 0
+    active = write["delays"] if write else bench.delays
+    for link in range(LINKS):
+        shift = latest - found[link] if found[link] is not None else None
+        if shift is not None and shift > 15:
+            expected_range |= 1 << link
+        expected_delays.append(shift if shift is not None and shift <= 15 else active[link])
+    assert out_of_range_bits == (expected_range if auto_align else 0), "out of range"
+    if auto_align:
+        assert write["n"] == done_at, "delay write and done in different cycles"
+        assert write["out"]["delay"] == expected_delays, f"{write['out']['delay']} != {expected_delays}"
+        bc0 = next(e for e in bench.log if e["n"] >= write["n"] and e["strobe"] and e["cmd"] & BC0)
+        assert applied_seen == bc0["n"] + 2, "applied not at the next BC0"
+    return found, expected_delays, expected_range
+
+
+@cocotb.test()
+async def gap_across_bc0(dut):
+    """Gap at bunches 85 to 99 of a 100-crossing orbit, ending at 0 to 3 with the link skews."""
+    bench = Bench(dut, 7)
+    await bench.reset()
+    late = [link % 4 for link in range(LINKS)]
+    found, delays, out_of_range = await histogram_run(bench, 100, 80, 3, 85, 15, late)
+    assert found == [20 + skew for skew in late]
+    assert delays == [3 - skew for skew in late] and not out_of_range
+
+
+@cocotb.test()
+async def partial_window_and_limits(dut):
+    """Window of 256 out of 300 crossing BC0, links out of range and without a gap."""
+    bench = Bench(dut, 8)
+    await bench.reset()
+    late = [(link * 7) % 23 for link in range(LINKS)]
+    found, _, out_of_range = await histogram_run(bench, 300, 250, 2, 280, 30, late, no_gap=(5, 9))
+    assert found[5] is None and found[9] is None and out_of_range
+    assert sum(f is not None for f in found) == LINKS - 2
+
+
+@cocotb.test()
+async def short_orbit_single_pass(dut):
+    """One orbit, window start past the orbit length, no auto-align."""
+    bench = Bench(dut, 9)
+    bench.cfg["capture_phase"] = 0
+    await bench.reset()
+    late = [bench.rng.randint(0, 5) for _ in range(LINKS)]
+    found, _, _ = await histogram_run(bench, 64, 100, 0, 10, 6, late, gap_len=3, auto_align=0)
+    assert all(f is not None for f in found)
+
+
+@cocotb.test()
+async def reset_in_run(dut):
+    """Reset in the middle of a run, then a whole run from the stale histogram."""
+    bench = Bench(dut, 10)
+    await bench.reset()
+    bench.cfg.update(orbit_len=64, window_start=5, orbits=3, auto_align=1)
+    for n in range(64 * 8 * 2):
+        strobe = cmd = 0
+        if bench.next_phase(0, 0) in (None, 0):
+            strobe, cmd = bench.placed_strobe()
+        if n % 8 == 3:
+            bench.records = [(0, 0, 0, OCCUPIED if (n + link) % 3 else QUIET) for link in range(LINKS)]
+        await bench.cycle(strobe, cmd, int(n == 100))
+    assert bench.log[-1]["out"]["busy"]
+
+    bench = Bench(dut, 11)
+    await bench.reset(start_clock=False)
+    assert not int(dut.hist_busy.value) and not int(dut.hist_done.value)
+    late = [link % 6 for link in range(LINKS)]
+    found, delays, _ = await histogram_run(bench, 64, 5, 2, 40, 8, late)
+    assert all(f is not None for f in found) and max(delays) == 5

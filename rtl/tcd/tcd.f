@@ -1,0 +1,2 @@
+gt_tcd_throttle.sv
+gt_tcd.sv
