@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Run the mutants of dv/mutants/mutants.tsv, each on its own copy of the tree."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+BUILD = ROOT / "build" / "mutants"
+COPIED = ["rtl", "dv", "sw", "doc", "tools", "Makefile"]
+MAX_WAIVERS = 2
+RUN_LINE = re.compile(r"^(ok|FAIL)\s+(\S+) seed (\d+) \((.*)")
+# cocotb logs this once the simulator has built the design and started the tests
+STARTED = "cocotb.regression"
+
+
+def read_tsv(path):
+    lines = [line for line in path.read_text().splitlines(keepends=True) if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(path, rows):
+    notes = [line for line in path.read_text().splitlines(keepends=True) if line.startswith("#")]
+    columns = list(rows[0])
+    with path.open("w", newline="") as out:
+        out.writelines(notes)
+        writer = csv.DictWriter(out, columns, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def locate(lines, row):
+    """Index of the row's line, following it if it moved, or None if it is gone."""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def classify(output, tree):
+    """Result of one runner output: killed, survived, not built, timed out or not run."""
+    passed = built_failures = timeouts = unbuilt = 0
+    killer = ""
+    for line in output.splitlines():
+        match = RUN_LINE.match(line.strip())
+        if not match:
+            continue
+        verdict, name, seed, detail = match.groups()
+        if verdict == "ok":
+            passed += 1
+        elif detail.split(", ")[1:2] == ["timed out"]:
+            timeouts += 1
+        else:
+            log = tree / "build" / "test" / name / f"seed{seed}" / "sim.log"
+            if log.exists() and STARTED in log.read_text(errors="replace"):
+                built_failures += 1
+                killer = killer or f"{name} seed {seed}"
+            else:
+                unbuilt += 1
+    if built_failures:
+        return "killed", f"by {killer}"
+    if unbuilt:
+        return "not built", "the simulator did not start"
+    if timeouts:
+        return "timed out", "wall clock"
+    if passed:
+        return "survived", f"{passed} runs passed"
+    return "not run", output.strip().splitlines()[-1] if output.strip() else "no output"
+
+
+def run_row(row, jobs, timeout):
+    folder = BUILD / row["id"]
+    tree = folder / "tree"
+    shutil.rmtree(folder, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, tree / name,
+                            ignore=shutil.ignore_patterns("build", "__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, tree / name)
+
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    index = locate(lines, row)
+    if index is None:
+        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", None
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    command = [sys.executable, "dv/run.py", "--only", row["test"], "-j", str(jobs)]
+    with open(folder / "run.log", "w+") as log:
+        process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timed out", "wall clock", index + 1
+        log.seek(0)
+        output = log.read()
+    return (*classify(output, tree), index + 1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", default="", help="units whose rows run, space or comma separated")
+    parser.add_argument("--ids", default="", help="row ids, comma separated")
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(), help="rows in parallel")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per row")
+    parser.add_argument("--mark", action="store_true",
+                        help="mark rows that do not build or whose line is gone in the table")
+    args = parser.parse_args()
+
+    if not args.table.exists():
+        sys.exit(f"run.py: no table {args.table}")
+    rows = read_tsv(args.table)
+    waivers = {w["id"]: w["reason"] for w in read_tsv(args.waivers)} if args.waivers.exists() else {}
+    if len(waivers) > MAX_WAIVERS or not all(reason.strip() for reason in waivers.values()):
+        sys.exit(f"run.py: at most {MAX_WAIVERS} waivers, each with a reason")
+
+    units = set(args.units.replace(",", " ").split())
+    ids = set(filter(None, args.ids.split(",")))
+    selected = [row for row in rows
+                if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    dropped = [row for row in selected if row.get("status")]
+    live = [row for row in selected if not row.get("status")]
+    for row in dropped:
+        print(f"{row['id']:5} {row['unit']:4} {row['file']}:{row['line']} left the table "
+              f"({row['status']})")
+    if not live:
+        print("run.py: no row selected")
+        return 1
+
+    jobs = max(1, args.jobs)
+    inner = max(1, (os.cpu_count() or 1) // min(jobs, len(live)))
+    BUILD.mkdir(parents=True, exist_ok=True)
+    results = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [(row, pool.submit(run_row, row, inner, args.timeout)) for row in live]
+        for row, future in futures:
+            try:
+                result, detail, line = future.result()
+            except Exception as error:  # a broken row fails on its own
+                result, detail, line = "not run", repr(error), None
+            if line and str(line) != row["line"]:
+                detail += f", line now {line}"
+            waived = result == "survived" and row["id"] in waivers
+            shown = f"{result}, waived" if waived else result
+            print(f"{row['id']:5} {row['unit']:4} {row['file']}:{row['line']} {shown} ({detail})",
+                  flush=True)
+            results.append(dict(id=row["id"], unit=row["unit"], file=row["file"],
+                                line=row["line"], test=row["test"], result=result,
+                                waived="yes" if waived else "", detail=detail))
+            if args.mark and result in ("not built", "line gone"):
+                row["status"] = result
+            elif args.mark and line and str(line) != row["line"]:
+                row["line"] = str(line)
+
+    with open(BUILD / "results.tsv", "w", newline="") as out:
+        writer = csv.DictWriter(out, list(results[0]), delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(results)
+    if args.mark:
+        write_table(args.table, rows)
+
+    counts = {}
+    for result in results:
+        counts[result["result"]] = counts.get(result["result"], 0) + 1
+    failing = [r for r in results if r["result"] != "killed" and not r["waived"]]
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(f"{len(results)} mutants: {summary}, {len(failing)} failing")
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
