@@ -424,10 +424,10 @@ The latency buffer keeps, for every aligned crossing, a record at index ``X mod 
 
 An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency reads records that are not yet written, which the stamp check then reports. Each part is decoded on its own:
 
-* A single-bit error is corrected and counted in ``L1B_ECC_SINGLE``, and the header status records it.
-* A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts in ``L1B_ECC_DOUBLE`` or ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
+* A single-bit error is corrected and counted in ``L1B_ECC_SINGLE`` (one count per corrected word of a part that is not bad), and the header status records it.
+* A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts once, in ``L1B_ECC_DOUBLE`` when any word has a double error and otherwise in ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
 * A bad primitive part gives zeros in the trigger block, except its tower-error word, which comes from the flag part.
-* A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error bits in the trigger block, so an error widens readout.
+* A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error and missing-halo bits, so an error widens readout.
 
 ``INJECT`` flips one or two bits of codeword 0 of the next written part for tests.
 
@@ -491,10 +491,10 @@ When word 1 has arrived, the event number and bunch count are compared with ever
      - the slot is closed with error and its data dropped, counted in ``CRC``
    * - a word that is not a header outside a packet
      - discarded, counted in ``STRAY_WORDS``
-   * - slot not closed ``RIN_TIMEOUT`` crossings after its L1A crossing
+   * - slot not closed ``RIN_TIMEOUT`` crossings (values below 2 act as 2) after its L1A crossing
      - closed as timed out at the start of that crossing, counted in ``TIMEOUT``
 
-A packet with both a length and a CRC error counts as a length error. A packet whose trailer arrives within 4 cycles of its slot's timeout may close either way. A closed slot with any error raises ``IRQ_STATUS.READOUT_ERROR``.
+A trailer marker ends the packet where it appears, so a trailer before word 77 is a length error and the words after it are outside the packet. The rest of a packet dropped by a resync or by its slot's timeout, up to its trailer, is discarded and not counted. CRC and LENGTH count only packets that fill a slot. A packet with both a length and a CRC error counts as a length error. A packet whose trailer arrives within 4 cycles of its slot's timeout may close either way. A closed slot with any error raises ``IRQ_STATUS.READOUT_ERROR``.
 
 Zero suppression
 ~~~~~~~~~~~~~~~~
@@ -656,7 +656,7 @@ The highest code that applies is shown. Output occupancy is the fill, in beats, 
 Resync
 ------
 
-A resync in crossing ``C`` is applied before an L1A in the same crossing, so that L1A becomes event 0 of the new sequence:
+A resync in crossing ``C`` is applied before an L1A in the same crossing, so that L1A becomes event 0 of the new sequence and is classified as if the throttle were READY with every slot free:
 
 1. A fragment in transmission (header beat presented on the stream, trailer not yet) ends after the beat being presented, which is still sent, with a trailer whose truncated bit is set, holding the CRC-32 of the beats before it and the number of beats sent, the trailer included. The beat at which a fragment is cut depends on the cycle of the resync and on backpressure, so a checker accepts any prefix that contains the header beat.
 2. Every pending event, including lost runs, becomes a flushed event, and the L1A FIFO is freed at once. Each flushed event later gives a two-beat flushed fragment with its own event number, in order, ahead of the new events.

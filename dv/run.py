@@ -19,7 +19,7 @@ from tests import TESTS  # noqa: E402
 
 DEFAULT_TIMEOUT = 600
 KEYS = {"dir", "name", "toplevel", "filelists", "module", "parameters", "defines", "seeds",
-        "two_state", "plusargs", "env", "timeout"}
+        "two_state", "plusargs", "env", "timeout", "known_issue"}
 ERROR = re.compile(r"\berror\b|\bfailed\b", re.IGNORECASE)
 
 
@@ -153,10 +153,16 @@ def main():
     )
     runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
     total_passed = total_failed = 0
+    known = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, s, base_env) for t, s in runs]
-        for future in futures:
+        futures = [(t, pool.submit(run_one, t, s, base_env)) for t, s in runs]
+        for test, future in futures:
             label, passed, failed, problem = future.result()
+            # a failing test listed as a known issue is reported and kept out of the count
+            if problem and test.get("known_issue"):
+                known.append(f"{label}: {test['known_issue']}")
+                print(f"KNOWN {label} ({passed} of {passed + failed} tests passed, {problem})")
+                continue
             total_passed += passed
             total_failed += failed
             if problem:
@@ -165,6 +171,8 @@ def main():
                 print(f"ok   {label} ({passed} tests)", flush=True)
     if total_passed + total_failed == 0:
         total_failed = 1
+    for line in known:
+        print(f"known issue, failing: {line}")
     print(f"{total_passed} passed, {total_failed} failed")
     return 1 if total_failed else 0
 

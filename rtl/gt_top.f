@@ -1,2 +1,14 @@
 -F common.f
 -F macros/macros.f
+-F tcd/tcd.f
+-F lrx/lrx.f
+-F bxa/bxa.f
+-F tpg/tpg.f
+-F tet/tet.f
+-F srp/srp.f
+-F ttx/ttx.f
+-F l1b/l1b.f
+-F rin/rin.f
+-F evb/evb.f
+-F csr/csr.f
+top/gt_top.sv

@@ -48,8 +48,11 @@ module gt_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
   else $error("pslverr without pready");
 
+  // an access whose setup phase fell in reset takes one more wait state
   one_wait_state_a :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && psel && penable && !pready |=> pready)
   else $error("access longer than one wait state");
 
   wait_only_for_spy_a :

@@ -1,0 +1,114 @@
+Giau-TRC microarchitecture
+==========================
+
+The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into eleven units, which exchange packed structures defined in ``gt_pkg``. Every unit takes the registered timing broadcast ``tcd_timing`` and the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 48 30
+
+   * - Unit
+     - Instances
+     - Function
+     - Storage
+   * - gt_tcd
+     - 1
+     - fast commands, phase, bunch, orbit and crossing counters, BC0 and strobe checks, throttle
+     - flops
+   * - gt_lrx
+     - 32
+     - trigger link framing at every word position, CRC-16, lock, bad-frame zeroing
+     - flops
+   * - gt_bxa
+     - 1
+     - capture, 16-crossing rings, delays, bunch check, occupancy histogram, gap detectors, auto-align
+     - flops for the rings, one 256 x 256 macro for the histogram
+   * - gt_tpg
+     - 1
+     - strip map, 20 time-shared FIR engines, peak finder, tower Et and error, fine grain, compression
+     - flops
+   * - gt_tet
+     - 1
+     - quadrant and total sums, offset, window bits
+     - flops
+   * - gt_srp
+     - 1
+     - classes, halo ports, deadline lookup, 3 x 3 dilation, flags
+     - flops
+   * - gt_ttx
+     - 1
+     - two trigger output lanes with CRC-16 and the fixed pad
+     - flops
+   * - gt_l1b
+     - 1
+     - latency buffer with SECDED, L1A FIFO, event numbers, lost and flushed runs, slot ring
+     - twelve 256 x 256 macros for the buffer, macros for the FIFO records
+   * - gt_rin
+     - 32
+     - readout packet checks, slot matching, zero suppression, kept sums, derandomizer
+     - one 256 x 128 macro each
+   * - gt_evb
+     - 1
+     - four row builders with block FIFOs, readout energy filter, decisions, slot release, output handler
+     - two 256 x 256 macros per builder
+   * - gt_csr
+     - 1
+     - APB4 registers, staging, active and last-applied copies, parity scrub, counters, spy buffer
+     - two 256 x 128 macros for the spy buffer
+
+Trigger path timing
+-------------------
+
+Cycle numbers count from the capture cycle ``C`` of a crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - last frame word at the link port (delay-0 link captured at once)
+     - C - 2
+   * - record complete in gt_lrx
+     - C
+   * - aligned crossing out of gt_bxa
+     - C + 2
+   * - tower Et and error bits out of gt_tpg
+     - C + 16
+   * - primitives out of gt_tpg
+     - C + 20
+   * - halo out words
+     - C + 18
+   * - sums and window bits out of gt_tet
+     - C + 21
+   * - first trigger output word
+     - C + 30
+   * - selective-readout flags at the halo deadline ``D``
+     - C + 21 + 8 D
+
+Each FIR engine handles one slot per cycle. The strip map select, the six products, two adder levels and the shift, clamp and peak compare take one cycle each, so slot ``j`` of a crossing leaves the engine at ``C + 7 + j``. The tower sums follow the last slot. Compression takes four stages and the fine-grain compare runs beside it.
+
+Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings.
+
+Readout path
+------------
+
+An L1A reads the latency buffer in phase 2 of its own crossing, and the record is decoded two cycles later. The decoded record enters the L1A FIFO, and a normal event opens a slot, which is broadcast to every readout input together with its flags and the zero-suppression settings. Each readout input parses its link, matches packets to its open slots, suppresses channels as the packet streams past, and writes kept channels into its derandomizer. When a link closes a slot, it reports the kept sum and channel counts to the event builder.
+
+A block builder starts a slot once its eight links have closed it. It reads the kept channels from the derandomizers, writes the block into its block FIFO behind a working pointer, and publishes the block only after the filter has decided the event. A reject rewinds the working pointer. The output handler follows the descriptor stream of gt_l1b in L1A order, which includes empty, lost and flushed events, and merges the header, trigger block, flag block and the four published blocks into one fragment with a CRC-32 trailer.
+
+Changes from the plan
+---------------------
+
+The plan was followed with these changes, each reflected in :doc:`interface`:
+
+* The primitive part of a latency-buffer record did not fit its seven SECDED words with the classes and error bits in it. The classes, tower error bits and missing-halo bits are stored in the flag part, which has room for them, and are written with the flags at the halo deadline.
+* The ASAP7 kit names the 256 x 128 macro ``fakeram_256x128``, without the 7 of the other macros. The derandomizers and the spy buffer use it.
+* A strobe carrying resync is accepted at any phase and redefines phase 0, so the block can recover from a shifted strobe without a reset.
+* A wrap of the bunch counter without BC0 raises out-of-sync and increments the orbit count, so a lost BC0 cannot leave the orbit number wrong.
+* The parity scrubber repairs an active word from a copy of the last applied value, never from the staging copy, so a staged but unapplied setting never becomes active early.
+* An event with a link closed as missing, timed out or in error always passes the readout energy filter and is marked incomplete, so one bad link cannot discard an event.
+* Lost and flushed events are kept as runs of consecutive event numbers, and a new run starts wherever the numbering breaks, so every L1A keeps its own number across resyncs and event-counter resets.
+* A stored halo word is emptied by the lookup that uses it, so a silent neighbour is not taken for one that is on time an orbit later.

@@ -1,0 +1,104 @@
+module gt_evb_build_chk
+  import gt_pkg::*;
+  import gt_evb_pkg::*;
+// verilator lint_off UNUSEDSIGNAL
+// a checker reads only the fields that it checks
+(
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic                                                         tcd_resync,
+    input gt_evb_build_e                                                state_q,
+    input logic          [           SLOT_W-1:0]                        slot_q,
+    input logic          [        NUM_SLOTS-1:0][LINKS_PER_BUILDER-1:0] slots_build_closed,
+    input logic          [        NUM_SLOTS-1:0]                        slots_build_passed,
+    input logic          [        NUM_SLOTS-1:0]                        slots_build_decided,
+    input logic          [        NUM_SLOTS-1:0]                        slots_build_reject,
+    input logic                                                         build_fifo_publish,
+    input gt_close_e     [LINKS_PER_BUILDER-1:0]                        status_q,
+    input logic          [LINKS_PER_BUILDER-1:0][  CHANNEL_COUNT_W-1:0] count_q,
+    input logic          [LINKS_PER_BUILDER-1:0]                        evb_rin_rd_req,
+    input logic          [LINKS_PER_BUILDER-1:0][           SLOT_W-1:0] evb_rin_rd_slot,
+    input logic          [LINKS_PER_BUILDER-1:0][        CHANNEL_W-1:0] evb_rin_rd_entry,
+    input logic                                                         packing_q,
+    input logic          [           FILL_W-1:0]                        fill_q,
+    input logic          [      ROW_INDEX_W-1:0]                        row_index_q,
+    input logic          [      ROW_INDEX_W-1:0]                        rows_total_q,
+    input logic          [       READ_LANES-1:0][     LANE_COUNT_W-1:0] lane_count
+);
+  // verilator lint_on UNUSEDSIGNAL
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  logic read_wrong;
+
+  always_comb begin
+    read_wrong = 1'b0;
+    for (int link = 0; link < LINKS_PER_BUILDER; link++) begin
+      if (evb_rin_rd_req[link] && (!slots_build_closed[evb_rin_rd_slot[link]][link] ||
+          evb_rin_rd_slot[link] != slot_q || status_q[link] != CLOSE_OK ||
+          CHANNEL_COUNT_W'(evb_rin_rd_entry[link]) >= count_q[link] ||
+          (state_q != BUILD_ROOM && state_q != BUILD_FILL && state_q != BUILD_HEAD))) begin
+        read_wrong = 1'b1;
+      end
+    end
+  end
+
+  control_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
+      {state_q, slot_q, evb_rin_rd_req, build_fifo_publish}
+  ));
+
+  // derandomizer reads
+  read_closed_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_wrong)
+  else $error("derandomizer read of a slot or entry that is not closed with data");
+
+  // publish
+  publish_accepted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_fifo_publish |-> slots_build_decided[slot_q] && !slots_build_reject[slot_q] &&
+      !slots_build_passed[slot_q])
+  else $error("block published without an accept decision, or twice");
+
+  publish_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_fifo_publish |-> !packing_q && fill_q == '0 && row_index_q == rows_total_q &&
+      lane_count == '0)
+  else $error("block published before it was written");
+
+  rows_in_block_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == BUILD_FILL |-> row_index_q <= rows_total_q)
+  else $error("block longer than its header says");
+
+  rows_match_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == BUILD_FILL && row_index_q == rows_total_q |-> !packing_q && fill_q == '0)
+  else $error("block data left over after its last row");
+
+endmodule
+
+bind gt_evb_build gt_evb_build_chk u_gt_evb_build_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tcd_resync         (tcd_resync),
+    .state_q            (state_q),
+    .slot_q             (slot_q),
+    .slots_build_closed (slots_build_closed),
+    .slots_build_passed (slots_build_passed),
+    .slots_build_decided(slots_build_decided),
+    .slots_build_reject (slots_build_reject),
+    .build_fifo_publish (build_fifo_publish),
+    .status_q           (status_q),
+    .count_q            (count_q),
+    .evb_rin_rd_req     (evb_rin_rd_req),
+    .evb_rin_rd_slot    (evb_rin_rd_slot),
+    .evb_rin_rd_entry   (evb_rin_rd_entry),
+    .packing_q          (packing_q),
+    .fill_q             (fill_q),
+    .row_index_q        (row_index_q),
+    .rows_total_q       (rows_total_q),
+    .lane_count         (lane_count)
+);

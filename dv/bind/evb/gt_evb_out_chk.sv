@@ -1,0 +1,308 @@
+module gt_evb_out_chk
+  import gt_pkg::*;
+// verilator lint_off UNUSEDSIGNAL
+// a checker reads only the fields that it checks
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input gt_timing_t                                   tcd_timing,
+    input gt_frag_desc_t                                l1b_evb_desc,
+    input logic                                         l1b_evb_desc_valid,
+    input logic                                         evb_l1b_desc_pop,
+    input logic                                         build_out_decision_valid,
+    input logic                                         out_build_decision_pop,
+    input logic          [NUM_BUILDERS-1:0]             build_out_len_valid,
+    input logic          [NUM_BUILDERS-1:0][       7:0] build_out_len,
+    input logic          [NUM_BUILDERS-1:0]             out_build_len_pop,
+    input logic          [NUM_BUILDERS-1:0]             build_out_beat_valid,
+    input logic          [NUM_BUILDERS-1:0][BEAT_W-1:0] build_out_beat,
+    input logic          [NUM_BUILDERS-1:0]             out_build_beat_ready,
+    input logic          [      BEAT_W-1:0]             m_axis_tdata,
+    input logic          [  BEAT_BYTES-1:0]             m_axis_tkeep,
+    input logic                                         m_axis_tlast,
+    input logic                                         m_axis_tvalid,
+    input logic                                         m_axis_tready
+);
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam int unsigned WordW = 32;
+
+  typedef logic [BEAT_W/WordW-1:0][WordW-1:0] words_t;
+
+  function automatic logic [31:0] crc32_step(logic [31:0] crc, logic [BEAT_W-1:0] data);
+    for (int index = 0; index < BEAT_W; index++) begin
+      crc = {1'b0, crc[31:1]} ^ ({32{crc[0] ^ data[index]}} & 32'hEDB88320);
+    end
+    return crc;
+  endfunction
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  words_t words;
+  logic resync;
+  logic new_beat;
+  logic frag_start;
+  logic trailer_new;
+  logic in_transmission;
+  logic truncated;
+  gt_event_type_e header_type;
+
+  logic held_q;
+  logic open_q;
+  logic truncate_due_q;
+  logic [31:0] crc_q;
+  logic [FRAG_LEN_W-1:0] count_q;
+  logic [FRAG_LEN_W-1:0] header_length_q;
+  gt_event_type_e header_type_q;
+  logic [NUM_BUILDERS-1:0] block_header_due_q;
+  logic [NUM_BUILDERS-1:0][7:0] block_len_q;
+
+  assign words = m_axis_tdata;
+  assign resync = tcd_timing.resync;
+  assign new_beat = m_axis_tvalid && !held_q;
+  assign frag_start = new_beat && !open_q;
+  assign trailer_new = new_beat && m_axis_tlast;
+  assign in_transmission = (open_q || frag_start) && !(m_axis_tvalid && m_axis_tlast);
+  assign truncated = words[2][0];
+  assign header_type = gt_event_type_e'(words[1][31:29]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q          <= 1'b0;
+      open_q          <= 1'b0;
+      truncate_due_q  <= 1'b0;
+      crc_q           <= '1;
+      count_q         <= '0;
+      header_length_q <= '0;
+      header_type_q   <= EVENT_NORMAL;
+    end else begin
+      held_q <= m_axis_tvalid && !m_axis_tready;
+      if (new_beat) begin
+        open_q  <= !m_axis_tlast;
+        count_q <= frag_start ? FRAG_LEN_W'(1) : count_q + 1'b1;
+        crc_q   <= crc32_step(frag_start ? '1 : crc_q, m_axis_tdata);
+      end
+      if (frag_start) begin
+        header_length_q <= words[3][FRAG_LEN_W-1:0];
+        header_type_q   <= header_type;
+      end
+      if (resync && in_transmission) begin
+        truncate_due_q <= 1'b1;
+      end else if (trailer_new) begin
+        truncate_due_q <= 1'b0;
+      end
+    end
+  end
+
+  // stream rules
+  control_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
+      {
+        m_axis_tvalid,
+        m_axis_tlast,
+        evb_l1b_desc_pop,
+        out_build_decision_pop,
+        out_build_len_pop,
+        out_build_beat_ready
+      }
+  ));
+
+  data_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(m_axis_tdata))
+  else $error("event output beat unknown");
+
+  keep_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tkeep == '1);
+
+  stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && m_axis_tvalid && !m_axis_tready |=>
+      m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tkeep
+  ))
+  else $error("event output beat changed or withdrawn before it was taken");
+
+  // fragment framing
+  header_marker_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_start |-> words[0][31:24] == FRAG_HEADER_MARKER && !m_axis_tlast)
+  else $error("fragment does not start with a header beat");
+
+  short_length_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_start && header_type != EVENT_NORMAL |-> words[3][FRAG_LEN_W-1:0] == FRAG_LEN_W'(2))
+  else $error("two-beat fragment with length %0d", $sampled(words[3][FRAG_LEN_W-1:0]));
+
+  trailer_format_a :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_new |->
+      words[1][31:16] == {FRAG_TRAILER_MARKER, 8'h00} && words[2][31:1] == '0 && words[3] == '0)
+  else $error("trailer beat malformed");
+
+  trailer_crc_a :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_new |-> words[0] == ~crc_q)
+  else $error("trailer crc %08x, expected %08x", $sampled(words[0]), $sampled(~crc_q));
+
+  trailer_length_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trailer_new |-> words[1][FRAG_LEN_W-1:0] == count_q + 1'b1)
+  else
+    $error(
+        "trailer length %0d, %0d beats sent",
+        $sampled(
+            words[1][FRAG_LEN_W-1:0]
+        ),
+        $sampled(
+            count_q
+        ) + 1
+    );
+
+  header_length_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trailer_new && !truncated |-> words[1][FRAG_LEN_W-1:0] == header_length_q)
+  else $error("complete fragment whose length differs from its header");
+
+  // truncation on resync
+  truncate_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n) truncate_due_q && new_beat |->
+      m_axis_tlast && truncated)
+  else $error("beat after a resync is not a truncating trailer");
+
+  truncate_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_new && truncated |-> truncate_due_q)
+  else $error("truncated trailer without a resync");
+
+  // descriptor order, the header is presented in the cycle of its pop
+  desc_pop_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) evb_l1b_desc_pop |-> l1b_evb_desc_valid);
+
+  desc_pop_header_a :
+  assert property (@(posedge clk) disable iff (!rst_n) evb_l1b_desc_pop == frag_start)
+  else $error("descriptor pop not in the first cycle of a header");
+
+  desc_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop |-> words[0][EVENT_W-1:0] == l1b_evb_desc.event_number)
+  else
+    $error(
+        "fragment of event %0d for descriptor %0d",
+        $sampled(
+            words[0][EVENT_W-1:0]
+        ),
+        $sampled(
+            l1b_evb_desc.event_number
+        )
+    );
+
+  // a resync in the pop cycle shows the same event as flushed
+  desc_type_a :
+  assert property (@(posedge clk) disable iff (!rst_n) evb_l1b_desc_pop && !resync |->
+      (l1b_evb_desc.event_type == EVENT_NORMAL) ?
+      (header_type == EVENT_NORMAL || header_type == EVENT_REJECTED) :
+      (header_type == l1b_evb_desc.event_type))
+  else $error("fragment type differs from its descriptor");
+
+  // decisions, popped with a rejected header or a complete normal trailer
+  decision_pop_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_build_decision_pop |-> build_out_decision_valid);
+
+  decision_pop_when_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_build_decision_pop |->
+      (frag_start && header_type == EVENT_REJECTED)
+      || (trailer_new && !truncated && header_type_q == EVENT_NORMAL))
+  else $error("decision popped outside its fragment");
+
+  decision_pop_due_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !resync &&
+      ((frag_start && header_type == EVENT_REJECTED)
+      || (trailer_new && !truncated && header_type_q == EVENT_NORMAL))
+      |-> out_build_decision_pop)
+  else $error("decision not popped");
+
+  // block streams, one builder at a time, each block opening with its header word
+  len_pop_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_build_len_pop & ~build_out_len_valid) == '0);
+
+  one_builder_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      out_build_beat_ready
+  ) && $onehot0(
+      out_build_len_pop
+  ));
+
+  for (genvar builder = 0; builder < NUM_BUILDERS; builder++) begin : g_builder
+    logic take;
+    logic header_due;
+    logic [7:0] expected_len;
+
+    assign take = out_build_beat_ready[builder] && build_out_beat_valid[builder];
+    assign header_due = out_build_len_pop[builder] || block_header_due_q[builder];
+    assign expected_len = out_build_len_pop[builder] ? build_out_len[builder] :
+        block_len_q[builder];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        block_header_due_q[builder] <= 1'b0;
+        block_len_q[builder]        <= '0;
+      end else begin
+        if (resync || take || out_build_len_pop[builder]) begin
+          block_header_due_q[builder] <= !resync && !take && out_build_len_pop[builder];
+        end
+        if (out_build_len_pop[builder]) begin
+          block_len_q[builder] <= build_out_len[builder];
+        end
+      end
+    end
+
+    len_nonzero_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_build_len_pop[builder] |-> build_out_len[builder] != '0)
+    else $error("builder %0d published an empty block", builder);
+
+    block_header_a :
+    assert property (@(posedge clk) disable iff (!rst_n) take && header_due |->
+        build_out_beat[builder][31:16] == {BLOCK_MARKER + 8'(builder), expected_len})
+    else
+      $error(
+          "builder %0d block opens with %08x, length %0d",
+          builder,
+          $sampled(
+              build_out_beat[builder][31:0]
+          ),
+          $sampled(
+              expected_len
+          )
+      );
+
+  end
+
+endmodule
+
+bind gt_evb_out gt_evb_out_chk u_gt_evb_out_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .tcd_timing              (tcd_timing),
+    .l1b_evb_desc            (l1b_evb_desc),
+    .l1b_evb_desc_valid      (l1b_evb_desc_valid),
+    .evb_l1b_desc_pop        (evb_l1b_desc_pop),
+    .build_out_decision_valid(build_out_decision_valid),
+    .out_build_decision_pop  (out_build_decision_pop),
+    .build_out_len_valid     (build_out_len_valid),
+    .build_out_len           (build_out_len),
+    .out_build_len_pop       (out_build_len_pop),
+    .build_out_beat_valid    (build_out_beat_valid),
+    .build_out_beat          (build_out_beat),
+    .out_build_beat_ready    (out_build_beat_ready),
+    .m_axis_tdata            (m_axis_tdata),
+    .m_axis_tkeep            (m_axis_tkeep),
+    .m_axis_tlast            (m_axis_tlast),
+    .m_axis_tvalid           (m_axis_tvalid),
+    .m_axis_tready           (m_axis_tready)
+);

@@ -1,0 +1,1 @@
+evb/gt_evb_out_chk.sv

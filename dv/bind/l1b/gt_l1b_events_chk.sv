@@ -1,0 +1,127 @@
+module gt_l1b_events_chk
+  import gt_pkg::*;
+  import gt_l1b_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             flush,
+    input logic                             l1a,
+    input logic                             l1a_accept,
+    input logic                             l1a_lost,
+    input logic          [L1A_FIFO_PTR_W:0] fifo_count,
+    input logic                             fifo_pop,
+    input logic                             fetch,
+    input logic                             commit,
+    input logic          [ PENDING_PTR_W:0] pending_count,
+    input logic                             runs_valid,
+    input logic          [     EVENT_W-1:0] runs_first,
+    input logic                             runs_renumbered,
+    input gt_frag_desc_t                    desc,
+    input logic                             desc_valid,
+    input logic                             desc_pop
+);
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  logic popped_q;
+  logic [EVENT_W-1:0] last_number_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q <= 1'b0;
+    end else if (desc_pop && desc_valid) begin
+      popped_q      <= 1'b1;
+      last_number_q <= desc.event_number;
+    end
+  end
+
+  control_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
+      {l1a, flush, desc_pop, desc_valid}
+  ))
+  else $error("L1A FIFO control unknown");
+
+  fifo_push_not_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1a_accept |-> flush || fifo_count < (L1A_FIFO_PTR_W + 1)'(L1A_FIFO_DEPTH))
+  else $error("push into a full L1A FIFO");
+
+  fifo_pop_not_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_count != '0)
+  else $error("pop from an empty L1A FIFO");
+
+  fifo_count_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q |-> fifo_count <= (L1A_FIFO_PTR_W + 1)'(L1A_FIFO_DEPTH))
+  else $error("L1A FIFO count past its depth");
+
+  one_fifo_ram_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit && fetch))
+  else $error("L1A FIFO record written and read in one cycle");
+
+  commit_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> pending_count != '0)
+  else $error("record committed with no L1A waiting");
+
+  pending_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1a_accept |-> flush || pending_count < (PENDING_PTR_W + 1)'(PENDING_DEPTH))
+  else $error("pending L1A queue overrun");
+
+  lost_or_accepted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) l1a |-> l1a_accept != l1a_lost)
+  else $error("L1A both lost and accepted");
+
+  every_fifo_entry_in_a_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count != '0 |-> runs_valid)
+  else $error("L1A FIFO entry outside the run queue");
+
+  // handshake of the descriptor stream
+  pop_only_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid)
+  else $error("descriptor popped while not valid");
+
+  desc_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_pop |=> flush || (desc_valid && $stable(
+      desc
+  )))
+  else $error("descriptor changed before its pop");
+
+  // numbers restart at 0 after resync or ECR and are consecutive otherwise
+  desc_consecutive_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop && desc_valid && popped_q |->
+      desc.event_number == last_number_q + 1'b1 || desc.event_number == '0)
+  else $error("descriptor event number %0d after %0d", desc.event_number, last_number_q);
+
+  fifo_number_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !runs_renumbered
+      && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY)
+      |-> desc.event_number == runs_first)
+  else $error("L1A FIFO head and run queue disagree on the event number");
+
+endmodule
+
+bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .l1a            (l1a),
+    .l1a_accept     (l1a_accept),
+    .l1a_lost       (l1a_lost),
+    .fifo_count     (fifo_count_q),
+    .fifo_pop       (fifo_pop),
+    .fetch          (fetch),
+    .commit         (commit),
+    .pending_count  (pending_count_q),
+    .runs_valid     (runs_events_valid),
+    .runs_first     (runs_events_first),
+    .runs_renumbered(runs_events_renumbered),
+    .desc           (l1b_evb_desc),
+    .desc_valid     (l1b_evb_desc_valid),
+    .desc_pop       (evb_l1b_desc_pop)
+);

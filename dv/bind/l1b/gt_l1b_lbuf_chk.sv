@@ -1,0 +1,84 @@
+module gt_l1b_lbuf_chk
+  import gt_pkg::*;
+  import gt_l1b_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic [PHASE_W-1:0] phase,
+    input logic               read_now,
+    input logic               prim_write,
+    input logic               flag_write,
+    input logic               prims_have,
+    input logic               sums_have,
+    input logic               flag_have,
+    input logic               tpg_valid,
+    input logic [ XING_W-1:0] tpg_xing,
+    input logic               tet_valid,
+    input logic [ XING_W-1:0] tet_xing,
+    input logic               srp_valid
+);
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  logic [XING_W-1:0] tpg_xing_q;
+  logic [XING_W-1:0] tet_xing_q;
+
+  always_ff @(posedge clk) begin
+    if (tpg_valid) tpg_xing_q <= tpg_xing;
+    if (tet_valid) tet_xing_q <= tet_xing;
+  end
+
+  // design review row 10: one access per macro and cycle
+  prim_macro_one_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !(read_now && prim_write))
+  else $error("primitive-part macros asked for a read and a write in one cycle");
+
+  flag_macro_one_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !(read_now && flag_write))
+  else $error("flag-part macros asked for a read and a write in one cycle");
+
+  read_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_now |-> phase == READ_PHASE)
+  else $error("latency-buffer read outside its phase");
+
+  write_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n) prim_write || flag_write |-> !read_now)
+  else $error("latency-buffer write in the read phase");
+
+  // a staged part is written before the next one of its kind arrives
+  prims_not_overwritten_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tpg_valid |-> !prims_have || prim_write)
+  else $error("primitive words overwritten before their write");
+
+  sums_not_overwritten_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tet_valid |-> !sums_have || prim_write)
+  else $error("sums overwritten before their write");
+
+  flag_not_overwritten_a :
+  assert property (@(posedge clk) disable iff (!rst_n) srp_valid |-> !flag_have || flag_write)
+  else $error("flag part overwritten before its write");
+
+  prim_sums_same_xing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) prim_write |-> tpg_xing_q == tet_xing_q)
+  else $error("primitives and sums of different crossings in one row");
+
+endmodule
+
+bind gt_l1b_lbuf gt_l1b_lbuf_chk u_gt_l1b_lbuf_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .phase     (tcd_timing.phase),
+    .read_now  (read_now),
+    .prim_write(prim_write),
+    .flag_write(flag_write),
+    .prims_have(prims_have_q),
+    .sums_have (sums_have_q),
+    .flag_have (flag_have_q),
+    .tpg_valid (tpg_l1b_valid),
+    .tpg_xing  (tpg_l1b_prim.tag.xing),
+    .tet_valid (tet_l1b_valid),
+    .tet_xing  (tet_l1b_sums.tag.xing),
+    .srp_valid (srp_l1b_valid)
+);

@@ -1,0 +1,82 @@
+module gt_l1b_runs_chk
+  import gt_pkg::*;
+  import gt_l1b_pkg::*;
+#(
+    localparam int unsigned RunW = 2 + EVENT_W + RUN_COUNT_W
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [RUN_DEPTH-1:0][RunW-1:0] runs,
+    input logic [  RUN_PTR_W:0]           run_count,
+    input logic                           open,
+    input logic                           consume,
+    input logic                           append
+);
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  logic [RUN_DEPTH-1:0] flushed;
+  logic [RUN_DEPTH-1:0] saturated;
+  logic [RUN_DEPTH-1:0] empty;
+  logic [RUN_PTR_W-1:0] tail;
+  logic                 unused_runs;
+
+  for (genvar index = 0; index < RUN_DEPTH; index++) begin : g_fields
+    assign flushed[index]   = runs[index][RunW-1];
+    assign saturated[index] = runs[index][RUN_COUNT_W-1:0] == '1;
+    assign empty[index]     = runs[index][RUN_COUNT_W-1:0] == '0;
+  end
+
+  assign tail = RUN_PTR_W'(run_count - 1'b1);
+
+  // numbering fields are not checked here
+  assign unused_runs = ^runs;
+
+  run_count_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q |-> run_count <= (RUN_PTR_W + 1)'(RUN_DEPTH))
+  else $error("run queue count past its depth");
+
+  open_needs_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> run_count != '0)
+  else $error("open run with an empty run queue");
+
+  consume_needs_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) consume |-> run_count != '0)
+  else $error("fragment taken with no pending event");
+
+  for (genvar index = 0; index < RUN_DEPTH; index++) begin : g_run
+    runs_hold_events_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (RUN_PTR_W + 1)'(index) < run_count |-> !empty[index])
+    else $error("run %0d holds no event", index);
+
+    if (index > 0) begin : g_order
+      flushed_runs_lead_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (RUN_PTR_W + 1)'(index) < run_count && flushed[index] |-> flushed[index-1])
+      else $error("flushed run %0d behind a pending one", index);
+    end
+  end
+
+  open_run_not_flushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> !flushed[tail])
+  else $error("open run is flushed");
+
+  no_count_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) append && open |-> !saturated[tail])
+  else $error("run count overflow");
+
+endmodule
+
+bind gt_l1b_runs gt_l1b_runs_chk u_gt_l1b_runs_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .runs     (runs_q),
+    .run_count(run_count_q),
+    .open     (open_q),
+    .consume  (events_runs_consume),
+    .append   (events_runs_append)
+);

@@ -1,0 +1,105 @@
+module gt_l1b_slots_chk
+  import gt_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic              alloc,
+    input logic [SLOT_W-1:0] alloc_slot,
+    input logic              release_request,
+    input logic [SLOT_W-1:0] head,
+    input logic [  SLOT_W:0] open_count,
+    input logic              bcast,
+    input logic [SLOT_W-1:0] bcast_slot,
+    input logic              timeout,
+    input logic [SLOT_W-1:0] timeout_slot
+);
+
+  // the first edge can come at time zero, before the inputs are driven
+  bit started_q;
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  logic [NUM_SLOTS-1:0] allocated_q;
+  logic [NUM_SLOTS-1:0] broadcast_q;
+  logic [NUM_SLOTS-1:0] timed_out_q;
+  logic release_slot;
+
+  assign release_slot = release_request && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      broadcast_q <= '0;
+      timed_out_q <= '0;
+    end else begin
+      if (flush) begin
+        allocated_q <= '0;
+        broadcast_q <= '0;
+        timed_out_q <= '0;
+      end else begin
+        if (release_slot) begin
+          allocated_q[head] <= 1'b0;
+          broadcast_q[head] <= 1'b0;
+          timed_out_q[head] <= 1'b0;
+        end
+        if (bcast) begin
+          broadcast_q[bcast_slot] <= 1'b1;
+        end
+        if (timeout) begin
+          timed_out_q[timeout_slot] <= 1'b1;
+        end
+      end
+      if (alloc) begin
+        allocated_q[alloc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  alloc_free_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc && !flush |-> !allocated_q[alloc_slot])
+  else $error("slot %0d allocated twice", alloc_slot);
+
+  alloc_after_flush_a :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc && flush |-> alloc_slot == '0)
+  else $error("first slot after resync is not slot 0");
+
+  release_allocated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> allocated_q[head])
+  else $error("release of slot %0d, which is not allocated", head);
+
+  release_after_bcast_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> broadcast_q[head])
+  else $error("release of slot %0d before its broadcast", head);
+
+  open_count_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> open_count == $countones(
+      allocated_q
+  ))
+  else $error("open slot count disagrees with the allocated slots");
+
+  bcast_allocated_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcast && !flush |-> allocated_q[bcast_slot] && !broadcast_q[bcast_slot])
+  else $error("broadcast of slot %0d, free or already broadcast", bcast_slot);
+
+  timeout_broadcast_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout && !flush |-> broadcast_q[timeout_slot] && !timed_out_q[timeout_slot])
+  else $error("time-out of slot %0d, not open or already timed out", timeout_slot);
+
+endmodule
+
+bind gt_l1b_slots gt_l1b_slots_chk u_gt_l1b_slots_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (events_slots_flush),
+    .alloc          (events_slots_alloc),
+    .alloc_slot     (slots_events_slot),
+    .release_request(evb_l1b_release),
+    .head           (head_q),
+    .open_count     (open_count_q),
+    .bcast          (bcast_fire),
+    .bcast_slot     (bcast_slot),
+    .timeout        (timeout_fire),
+    .timeout_slot   (timeout_slot)
+);

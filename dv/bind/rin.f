@@ -1,0 +1,2 @@
+rin/gt_rin_chk.sv
+rin/gt_rin_slots_chk.sv

@@ -1,0 +1,174 @@
+from dataclasses import dataclass
+
+from .frames import UNLOCKED_RECORD
+
+NUM_LINKS = 32
+RING_DEPTH = 16
+HIST_POSITIONS = 256
+COUNT_MAX = 255
+
+
+@dataclass
+class AlignedLink:
+    strips: tuple
+    flag: bool
+    mismatch: bool
+
+
+@dataclass
+class AlignedCrossing:
+    index: int
+    capture: int
+    xing: int
+    bunch: int
+    bc0_tag: bool
+    links: list
+
+    @property
+    def strips(self):
+        return [s for link in self.links for s in link.strips]
+
+    @property
+    def link_flags(self):
+        return [link.flag for link in self.links]
+
+
+class Alignment:
+    """Capture rings and per-link delays."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.rings = [[UNLOCKED_RECORD] * RING_DEPTH for _ in range(NUM_LINKS)]
+        self.count = 0
+
+    def capture(self, cycle, crossing, records, config):
+        for link in range(NUM_LINKS):
+            ring = self.rings[link]
+            ring.insert(0, records[link])
+            ring.pop()
+        n = config.orbit_length
+        bunch = (crossing.bunch - config.bx_offset) % n
+        links = []
+        for link in range(NUM_LINKS):
+            record = self.rings[link][config.delays[link]]
+            mismatch = not record.error and not record.unlocked and record.bunch != bunch
+            links.append(
+                AlignedLink(
+                    strips=tuple(record.strips),
+                    flag=record.error or record.unlocked or mismatch,
+                    mismatch=mismatch,
+                )
+            )
+        aligned = AlignedCrossing(self.count, cycle, crossing.xing, bunch, bunch == 0, links)
+        self.count += 1
+        return aligned
+
+
+class Histogram:
+    """Orbit-gap histogram run and auto-align."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.counts = {}
+        self.pending = False
+        self.active = False
+        self.busy = False
+        self.done = False
+        self.applied = False
+        self.phases = [0] * NUM_LINKS
+        self.no_gap = [False] * NUM_LINKS
+        self.out_of_range = [False] * NUM_LINKS
+        self.result_delays = None
+        self.finished_at = None
+        self.log = []
+
+    def start_command(self, cycle):
+        self.pending = True
+        self.busy = True
+        self.log.append((cycle, "start_command"))
+
+    def bc0(self, cycle, crossing, direct):
+        if self.pending:
+            self.pending = False
+            self.active = True
+            self.done = False
+            self.applied = False
+            self.first_orbit = crossing.orbit
+            self.orbits = max(direct.hist_orbits, 1)
+            self.settings = direct
+            self.detect = None
+            self.log.append((cycle, "run_start", crossing.orbit))
+
+    def capture(self, cycle, crossing, records, orbit_length):
+        if not self.active:
+            return None
+        direct = self.settings
+        n = orbit_length
+        width = min(HIST_POSITIONS, n)
+        window_start = direct.hist_window_start % n
+        index = (crossing.bunch - window_start) % n
+        if index >= width:
+            return None
+        pass_orbit = crossing.orbit if crossing.bunch >= window_start else crossing.orbit - 1
+        run_pass = pass_orbit - self.first_orbit
+        if run_pass < 0 or run_pass >= self.orbits:
+            return None
+        for link in range(NUM_LINKS):
+            record = records[link]
+            occupied = (
+                not record.error
+                and not record.unlocked
+                and any(s > direct.hist_occ_level for s in record.strips)
+            )
+            if run_pass == 0:
+                value = int(occupied)
+            else:
+                value = min(COUNT_MAX, self.counts.get((index, link), 0) + int(occupied))
+            self.counts[(index, link)] = value
+        if run_pass == self.orbits - 1:
+            if self.detect is None:
+                self.detect = dict(run=[0] * NUM_LINKS, phase=[None] * NUM_LINKS)
+            for link in range(NUM_LINKS):
+                near_empty = self.counts[(index, link)] <= direct.hist_near_empty
+                if near_empty:
+                    self.detect["run"][link] += 1
+                else:
+                    if self.detect["phase"][link] is None and self.detect["run"][link] >= direct.hist_gap_len:
+                        self.detect["phase"][link] = index
+                    self.detect["run"][link] = 0
+            if index == width - 1:
+                return self._finish(cycle)
+        return None
+
+    def _finish(self, cycle):
+        self.active = False
+        self.busy = False
+        self.done = True
+        self.finished_at = cycle
+        self.out_of_range = [False] * NUM_LINKS
+        phases = self.detect["phase"]
+        self.no_gap = [p is None for p in phases]
+        self.phases = [p if p is not None else 0 for p in phases]
+        self.log.append((cycle, "done"))
+        if not self.settings.hist_auto_align:
+            self.result_delays = None
+            return None
+        found = [p for p in phases if p is not None]
+        if not found:
+            self.result_delays = {}
+            return {}
+        latest = max(found)
+        delays = {}
+        for link, phase in enumerate(phases):
+            if phase is None:
+                continue
+            if latest - phase > 15:
+                self.out_of_range[link] = True
+            else:
+                delays[link] = latest - phase
+        self.result_delays = delays
+        return delays

@@ -1,0 +1,519 @@
+import bisect
+import heapq
+from dataclasses import dataclass, field
+
+from .fragments import (
+    CLOSE_OK, EMPTY, EVENT_MASK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST, NORMAL, PRIM_BAD, PRIM_SINGLE,
+    RECORD_STATUS, REJECTED, TYPE_NAMES, TriggerRecord, data_block, decide, describe, flag_block,
+    fragment, structure_errors, truncated,
+)
+from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, ReadoutLink, Slot
+from .timing import CYCLES_PER_XING, ECR, L1A, RESYNC
+
+NUM_TOWERS = 32
+NUM_SLOTS = 8
+L1A_FIFO_DEPTH = 64
+LB_DEPTH = 1024
+XING_MASK = 0xFFFF
+THROTTLE_BUSY = 2
+
+# cycles by which the design may decide or show something later or earlier than the model's
+# reference cycle
+DECISION_SLACK = 16
+RESYNC_SLACK = 16
+RESET_QUIET = 2
+
+
+def srp_flags(classes, tower_error):
+    """Selective-readout flags of the tile with every halo port disabled."""
+    flags = []
+    for tower in range(NUM_TOWERS):
+        row, col = divmod(tower, 8)
+        around = [8 * r + c for r in range(row - 1, row + 2) for c in range(col - 1, col + 2)
+                  if 0 <= r < 4 and 0 <= c < 8]
+        if any(tower_error[t] for t in around):
+            flags.append(FLAG_FORCED)
+        elif any(classes[t] == 2 for t in around):
+            flags.append(FLAG_HIGH_NB)
+        elif classes[tower] == 1:
+            flags.append(FLAG_MEDIUM)
+        else:
+            flags.append(FLAG_LOW)
+    return flags
+
+
+def record_of(frame):
+    """The latency-buffer record of one expected trigger frame."""
+    out = frame.frame
+    errors = [int(bool(e)) for e in out.tower_error]
+    return TriggerRecord(
+        cet=list(out.cet),
+        fine_grain=[int(bool(f)) for f in out.fine_grain],
+        tower_error=errors,
+        quadrant=list(out.quadrant),
+        total=out.total,
+        above_min=int(out.above_min),
+        above_max=int(out.above_max),
+        in_window=int(out.in_window),
+        bunch=frame.bunch,
+        bc0_tag=int(frame.bc0_tag),
+        flags=srp_flags(frame.classes, errors),
+        classes=list(frame.classes),
+    )
+
+
+def with_status(record, status):
+    """The record as read with the given part status bits."""
+    result = TriggerRecord(**{k: (list(v) if isinstance(v, list) else v) for k, v in record.__dict__.items()})
+    result.status = status
+    if status & FLAG_BAD:
+        result.flags = [FLAG_FORCED] * NUM_TOWERS
+        result.classes = [0] * NUM_TOWERS
+        result.tower_error = [0] * NUM_TOWERS
+        result.halo_missing = 0
+    return result
+
+
+class LatencyBuffer:
+    """Rows written by captures since the last reset, read by tag."""
+
+    def __init__(self, frames):
+        self.rows = {}
+        for frame in sorted(frames, key=lambda f: f.capture):
+            self.rows.setdefault(frame.xing % LB_DEPTH, []).append(frame)
+        self.keys = {index: [f.capture for f in rows] for index, rows in self.rows.items()}
+
+    def read(self, tag, cycle, since):
+        """The record of tag, read in cycle, with rows written after cycle `since`; None if stale."""
+        index = tag % LB_DEPTH
+        rows = self.rows.get(index, [])
+        position = bisect.bisect_left(self.keys.get(index, []), cycle) - 1
+        if position < 0:
+            return None
+        frame = rows[position]
+        if frame.capture <= since or frame.xing != tag:
+            return None
+        return frame
+
+
+@dataclass
+class Event:
+    ordinal: int
+    number: int
+    kind: int
+    cycle: int
+    crossing: object
+    epoch: int
+    record: TriggerRecord = None
+    slot: Slot = None
+    beats: list = None
+    decision: object = None
+    resolved: str = None
+    observed: object = None
+    notes: list = field(default_factory=list)
+
+    @property
+    def name(self):
+        return f"L1A {self.ordinal} (event {self.number}, crossing start {self.cycle})"
+
+
+@dataclass
+class Counters:
+    l1b_single: int = 0
+    l1b_double: int = 0
+    l1b_stale: int = 0
+    empty: int = 0
+    lost: int = 0
+    rejected: int = 0
+
+
+class ReadoutModel:
+    """Events, readout links, filter and fragments of the readout path.
+
+    Event types and the resync cut depend on timing inside the block. The model takes them from
+    the observed stream where the specification leaves a choice, and checks each choice against
+    the bounds that the specification sets (see `classify`).
+    """
+
+    def __init__(self, crossings, frames, registers, link_words, resets=(), observed=(), throttle=(),
+                 status_overrides=None, ded=None, end=None):
+        self.crossings = crossings
+        self.buffer = LatencyBuffer(frames)
+        self.registers = registers
+        self.link_words = link_words
+        self.resets = sorted(resets)
+        self.throttle = sorted(throttle)
+        self.throttle_cycles = [c for c, _ in self.throttle]
+        self.status_overrides = status_overrides or {}
+        self.ded = ded or set()
+        self.end = end
+        self.failures = []
+        self.events = []
+        self.uncertain = []
+        self._observed_by_epoch(observed)
+
+    # observed fragments, grouped by reset epoch
+
+    def _observed_by_epoch(self, observed):
+        self.observed = [[] for _ in range(len(self.resets) + 1)]
+        for frag in observed:
+            epoch = sum(1 for assert_cycle, _ in self.resets if assert_cycle <= frag.first_taken)
+            self.observed[epoch].append(frag)
+
+    def _epoch_fragment(self, event):
+        frags = self.observed[event.epoch]
+        return frags[event.index_in_epoch] if event.index_in_epoch < len(frags) else None
+
+    def _throttle_range(self, first, last):
+        position = bisect.bisect_right(self.throttle_cycles, first) - 1
+        states = [self.throttle[position][1]] if position >= 0 else [0]
+        for cycle, state in self.throttle[position + 1:]:
+            if cycle > last:
+                break
+            states.append(state)
+        return min(states), max(states)
+
+    # main loop
+
+    def run(self):
+        self.counters = Counters()
+        self.links = [ReadoutLink(link) for link in range(NUM_LINKS)]
+        items = []
+        for assert_cycle, release in self.resets:
+            items.append((assert_cycle, 0, 0, "reset", (assert_cycle, release)))
+        for crossing in self.crossings:
+            items.append((crossing.start, 1, 0, "crossing", crossing))
+        for link, words in enumerate(self.link_words):
+            for cycle, value in words.items():
+                items.append((cycle, 3, link, "word", value))
+        items.sort(key=lambda item: item[:3])
+        later = []
+        self.epoch = 0
+        self.epoch_events = 0
+        self._clear(0)
+        self.ordinal = 0
+        self.quiet_until = -1
+        sequence = 0
+        for item in items:
+            while later and later[0][:2] <= item[:2]:
+                self._classify(heapq.heappop(later)[3])
+            cycle, _, link, kind, payload = item
+            if kind == "reset":
+                self._reset(*payload)
+            elif kind == "crossing":
+                for readout in self.links:
+                    readout.expire(cycle)
+                event = self._crossing(payload)
+                if event is not None:
+                    sequence += 1
+                    heapq.heappush(later, (cycle + CYCLES_PER_XING, 2, sequence, event))
+            elif cycle >= self.quiet_until:
+                self.links[link].word(cycle, payload)
+        while later:
+            self._classify(heapq.heappop(later)[3])
+        end = self.end if self.end is not None else (items[-1][0] + 1 if items else 0)
+        for readout in self.links:
+            readout.expire(end)
+            self.uncertain += [(readout.link,) + entry for entry in readout.uncertain]
+        self._resolve_resync(end, final=True)
+        for event in self.events:
+            self._build(event)
+        return self
+
+    def _clear(self, cycle):
+        self.next_number = 0
+        self.full = False
+        self.since_resync = []
+        self.last_reset = cycle
+
+    def _reset(self, assert_cycle, release):
+        self._resolve_resync(assert_cycle, final=True, reset=True)
+        self.epoch += 1
+        self.counters = Counters()
+        for readout in self.links:
+            readout.reset()
+        self._clear(release)
+        self.quiet_until = release + RESET_QUIET
+        self.epoch_events = 0
+
+    def _crossing(self, crossing):
+        commands = crossing.commands
+        if commands & RESYNC:
+            self._resync(crossing.start)
+        if commands & ECR and not self.full:
+            self.next_number = 0
+        if not commands & L1A:
+            return None
+        event = Event(
+            ordinal=self.ordinal,
+            number=self.next_number,
+            kind=NORMAL,
+            cycle=crossing.start,
+            crossing=crossing,
+            epoch=self.epoch,
+        )
+        event.index_in_epoch = self.epoch_events
+        self.epoch_events += 1
+        self.ordinal += 1
+        self.next_number = (self.next_number + 1) & EVENT_MASK
+        self.events.append(event)
+        self.since_resync.append(event)
+        return event
+
+    # event type at the L1A, checked against what the specification allows
+
+    def _classify(self, event):
+        t = event.cycle
+        observed = self._epoch_fragment(event)
+        event.observed = observed
+        entries = [e for e in self.since_resync if e.ordinal < event.ordinal and e.kind in (NORMAL, EMPTY)
+                   and not (e.observed is not None and e.observed.last_taken < t - DECISION_SLACK
+                            and (e.slot is None or len(e.slot.result) == NUM_LINKS))]
+        fifo_high = fifo_low = 0
+        for e in entries:
+            sent = e.observed.last_taken if e.observed is not None else None
+            if sent is None or sent >= t - DECISION_SLACK:
+                fifo_high += 1
+            if sent is None or sent > t + DECISION_SLACK:
+                fifo_low += 1
+        must_lost = self.full or fifo_low >= L1A_FIFO_DEPTH
+        may_lost = self.full or fifo_high >= L1A_FIFO_DEPTH
+
+        normals = [e for e in entries if e.kind == NORMAL]
+        slots_low = sum(1 for e in normals if len(e.slot.result) < NUM_LINKS)
+        slots_high = sum(1 for e in normals if e.observed is None or e.observed.first_valid is None
+                         or e.observed.first_valid >= t - DECISION_SLACK)
+        low_state, high_state = self._throttle_range(t - DECISION_SLACK, t + DECISION_SLACK)
+        must_empty = low_state >= THROTTLE_BUSY or slots_low >= NUM_SLOTS
+        may_empty = high_state >= THROTTLE_BUSY or slots_high >= NUM_SLOTS
+
+        allowed = set()
+        if may_lost:
+            allowed.add(LOST)
+        if not must_lost and may_empty:
+            allowed.add(EMPTY)
+        if not must_lost and not must_empty:
+            allowed.add(NORMAL)
+        seen = None
+        if observed is not None:
+            seen = {NORMAL: NORMAL, REJECTED: NORMAL, EMPTY: EMPTY, LOST: LOST}.get(observed.kind)
+        if seen is None:
+            kind = LOST if must_lost else EMPTY if must_empty else NORMAL
+            if kind not in allowed:
+                kind = sorted(allowed)[0]
+        else:
+            kind = seen
+            if seen not in allowed:
+                self.failures.append(
+                    f"{event.name}: {TYPE_NAMES[seen]} seen, the specification allows "
+                    f"{', '.join(TYPE_NAMES[k] for k in sorted(allowed))} (L1A FIFO {fifo_low} to "
+                    f"{fifo_high} entries, slots {slots_low} to {slots_high}, throttle {low_state} to "
+                    f"{high_state}, full {self.full})")
+        event.kind = kind
+        event.allowed = allowed
+        if kind == LOST:
+            self.full = True
+            self.counters.lost += 1
+            return
+        self._read_record(event)
+        if kind == EMPTY:
+            self.counters.empty += 1
+            return
+        settings = self.registers.suppression(t + CYCLES_PER_XING + 1)
+        timeout = max(self.registers.field("RIN_TIMEOUT", "VALUE", t), 1)
+        event.slot = Slot(
+            event=event.number,
+            bunch=event.crossing.bunch,
+            flags=event.record.flags,
+            settings=settings,
+            opened=t + CYCLES_PER_XING,
+            timeout=t + CYCLES_PER_XING * timeout,
+        )
+        for readout in self.links:
+            readout.open_slot(event.slot)
+
+    def _read_record(self, event):
+        latency = self.registers.field("L1B_LATENCY", "VALUE", event.cycle)
+        tag = (event.crossing.xing - latency) & XING_MASK
+        frame = self.buffer.read(tag, event.cycle, self.last_reset)
+        status = 0
+        if frame is None:
+            record = TriggerRecord()
+            status = PRIM_BAD | FLAG_BAD
+            self.counters.l1b_stale += 2
+            event.notes.append(f"record of crossing {tag} stale")
+        else:
+            record = record_of(frame)
+        extra = self.status_overrides.get(event.ordinal, 0)
+        if extra & PRIM_SINGLE:
+            self.counters.l1b_single += 1
+        if extra & FLAG_SINGLE:
+            self.counters.l1b_single += 1
+        if extra & PRIM_BAD and not status & PRIM_BAD:
+            self.counters.l1b_double += 1
+        if extra & FLAG_BAD and not status & FLAG_BAD:
+            self.counters.l1b_double += 1
+        event.record = with_status(record, status | extra)
+        event.tag = tag
+
+    # resync
+
+    def _resync(self, cycle):
+        self._resolve_resync(cycle)
+        for readout in self.links:
+            readout.resync(cycle)
+        self.since_resync = []
+        self.next_number = 0
+        self.full = False
+
+    def _resolve_resync(self, cycle, final=False, reset=False):
+        """Sort the events pending at a resync (or at the end) into sent, cut and flushed."""
+        cut = False
+        for event in self.since_resync:
+            if event.resolved:
+                continue
+            observed = self._epoch_fragment(event)
+            event.observed = observed
+            if final:
+                event.resolved = "cut by reset" if (reset and observed is None) else "sent"
+                continue
+            if observed is None:
+                event.resolved = "flushed"
+                cut = True
+            elif observed.is_truncated:
+                event.resolved = "truncated"
+                if cut:
+                    self.failures.append(f"{event.name}: truncated fragment after a flushed one")
+                if observed.first_valid is not None and observed.first_valid > cycle + RESYNC_SLACK:
+                    self.failures.append(f"{event.name}: truncated by the resync in cycle {cycle} but its "
+                                         f"header was first presented in cycle {observed.first_valid}")
+                if observed.last_taken < cycle - RESYNC_SLACK:
+                    self.failures.append(f"{event.name}: truncated fragment ended in cycle "
+                                         f"{observed.last_taken}, before the resync in cycle {cycle}")
+                cut = True
+            elif observed.kind == FLUSHED:
+                event.resolved = "flushed"
+                if observed.first_valid is not None and observed.first_valid < cycle - RESYNC_SLACK:
+                    self.failures.append(f"{event.name}: flushed fragment presented in cycle "
+                                         f"{observed.first_valid}, before the resync in cycle {cycle}")
+                cut = True
+            else:
+                event.resolved = "sent"
+                if cut:
+                    self.failures.append(f"{event.name}: whole fragment after a cut or flushed one")
+                if observed.last_taken > cycle + RESYNC_SLACK + 4 * CYCLES_PER_XING:
+                    self.failures.append(f"{event.name}: pending at the resync in cycle {cycle} but sent "
+                                         f"whole, ending in cycle {observed.last_taken}")
+
+    # expected beats
+
+    def _build(self, event):
+        if event.resolved == "flushed":
+            event.beats = fragment(event.number, FLUSHED)
+            event.expected_kind = FLUSHED
+            return
+        event.expected_kind = event.kind
+        if event.kind == LOST:
+            event.beats = fragment(event.number, LOST)
+            return
+        crossing = event.crossing
+        status = event.record.status & RECORD_STATUS
+        if event.kind == EMPTY:
+            event.beats = fragment(event.number, EMPTY, crossing.bunch, crossing.orbit, status)
+            return
+        slot = event.slot
+        if len(slot.result) < NUM_LINKS:
+            event.beats = None
+            event.notes.append(f"{NUM_LINKS - len(slot.result)} links never closed in the run")
+            return
+        results = []
+        seen = self._block_status(event.observed)
+        for link in range(NUM_LINKS):
+            entry = slot.result[link]
+            result = entry[0]
+            if len(entry) > 2 and seen is not None and seen[link] == entry[2].status:
+                result = entry[2]
+                counters = self.links[link].counters
+                counters.timeout += 1 if result.status != CLOSE_OK else -1
+                event.notes.append(f"link {link} closed either way, the design chose {result.status}")
+            if (event.ordinal, link) in self.ded and result.status == CLOSE_OK and result.kept:
+                result.ded = True
+            results.append(result)
+        decided = max(entry[1] for entry in slot.result.values())
+        registers = self.registers
+        decision = decide(
+            results,
+            registers.field("FILTER_PEDESTAL", "VALUE", decided + 1),
+            registers.field("FILTER_THR_LOSS", "VALUE", decided + 1),
+            registers.direct("FILTER_MIN", decided + 1),
+            registers.direct("FILTER_MAX", decided + 1),
+            registers.field("FILTER_CFG", "ENABLE", decided + 1),
+        )
+        event.decision = decision
+        event.decided = decided
+        if decision.reject:
+            self.counters.rejected += 1
+            event.expected_kind = REJECTED
+            event.beats = fragment(event.number, REJECTED, crossing.bunch, crossing.orbit,
+                                   status | decision.status)
+            return
+        body = event.record.trigger_block() + flag_block(event.record, decision)
+        for builder in range(4):
+            body += data_block(builder, results[8 * builder:8 * builder + 8])
+        event.beats = fragment(event.number, NORMAL, crossing.bunch, crossing.orbit, status | decision.status,
+                               body)
+
+    @staticmethod
+    def _block_status(observed):
+        """Close status of every link as an observed normal fragment shows it, or None."""
+        if observed is None or observed.kind != NORMAL or len(observed.beats) < 9:
+            return None
+        status, position = [], 7
+        for _ in range(4):
+            if position >= len(observed.beats) - 1:
+                return None
+            header = observed.beats[position] & 0xFFFFFFFF
+            status += [(header >> (2 * j)) & 3 for j in range(8)]
+            position += max((header >> 16) & 0xFF, 1)
+        return status
+
+    # scoring
+
+    def compare(self, limit=40):
+        """Every expected fragment against the observed ones, in order."""
+        failures = list(self.failures)
+        checked = 0
+        for epoch, frags in enumerate(self.observed):
+            events = [e for e in self.events if e.epoch == epoch]
+            for frag in frags:
+                problems = structure_errors(frag)
+                if problems:
+                    failures.append(f"fragment of event {frag.event} taken in cycle {frag.first_taken}: "
+                                    + "; ".join(problems))
+            for event in events:
+                frag = self._epoch_fragment(event)
+                if frag is None:
+                    if event.resolved != "cut by reset":
+                        failures.append(f"{event.name}: no fragment")
+                    continue
+                checked += 1
+                if frag.event != event.number:
+                    failures.append(f"{event.name}: fragment carries event {frag.event}")
+                    continue
+                if event.beats is None:
+                    continue
+                expected = event.beats
+                if event.resolved == "truncated" and frag.is_truncated:
+                    expected = truncated(event.beats, len(frag.beats) - 1)
+                    if len(frag.beats) - 1 >= len(event.beats):
+                        failures.append(f"{event.name}: truncated after {len(frag.beats) - 1} beats, "
+                                        f"the whole fragment has {len(event.beats)}")
+                if frag.beats != expected:
+                    failures.append(f"{event.name}: {TYPE_NAMES[event.expected_kind]} fragment differs: "
+                                    + describe(expected, frag.beats))
+            extra = len(frags) - len(events)
+            if extra > 0:
+                failures.append(f"{extra} fragments beyond the L1As of reset epoch {epoch}, first event "
+                                f"{frags[len(events)].event}")
+        self.checked = checked
+        return failures[:limit] + ([f"... {len(failures) - limit} more"] if len(failures) > limit else [])

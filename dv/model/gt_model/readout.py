@@ -1,0 +1,219 @@
+from dataclasses import dataclass, field
+
+from .crc import crc16_words
+from .fragments import CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, LinkResult
+
+NUM_LINKS = 32
+CHANNELS = 25
+SAMPLES = 6
+DATA_WORDS = 75
+PACKET_WORDS = 78
+HEADER_MARKER = 0xA5
+TRAILER_MARKER = 0xDA
+SAMPLE_MAX = 0x7FFF
+
+FLAG_LOW, FLAG_MEDIUM, FLAG_HIGH_NB, FLAG_FORCED = range(4)
+ZS_OFF, ZS_GLOBAL = 0, 1
+
+# a trailer this close to its slot's timeout may close either way
+TIMEOUT_MARGIN = 4
+
+
+def packet(event, bunch, samples, length=DATA_WORDS):
+    """The 78 words of a readout packet; samples holds 25 channels of six samples."""
+    words = [(HEADER_MARKER << 24) | (event & 0xFFFFFF), ((bunch & 0xFFF) << 12) | (length & 0xFFF)]
+    for channel in samples:
+        for j in range(3):
+            words.append(((channel[2 * j + 1] & 0xFFFF) << 16) | (channel[2 * j] & 0xFFFF))
+    words.append((TRAILER_MARKER << 24) | crc16_words(words))
+    return words
+
+
+def is_header(word):
+    return word >> 24 == HEADER_MARKER
+
+
+@dataclass(frozen=True)
+class Suppression:
+    mode: int = ZS_OFF
+    normal: int = 0
+    minimal: int = 0
+    force_mask: tuple = (0,) * NUM_LINKS
+
+
+def suppress(samples, flag, force_mask, settings):
+    """Kept channels of one link: (kept list, kept peak sum, forced count, other count)."""
+    kept, total, forced, others = [], 0, 0, 0
+    threshold = settings.normal if settings.mode == ZS_GLOBAL or flag == FLAG_LOW else settings.minimal
+    for channel in range(CHANNELS):
+        peak = max(samples[channel])
+        is_forced = bool((force_mask >> channel) & 1)
+        if settings.mode == ZS_OFF or is_forced or peak > threshold:
+            kept.append(channel)
+            total += peak
+            if is_forced:
+                forced += 1
+            else:
+                others += 1
+    return kept, total, forced, others
+
+
+@dataclass
+class Slot:
+    event: int
+    bunch: int
+    flags: list
+    settings: Suppression
+    opened: int
+    timeout: int
+    result: dict = field(default_factory=dict)
+
+
+@dataclass
+class LinkCounters:
+    crc: int = 0
+    length: int = 0
+    missing: int = 0
+    timeout: int = 0
+    header_mismatch: int = 0
+    stray_words: int = 0
+    derand_single: int = 0
+    derand_double: int = 0
+
+
+class ReadoutLink:
+    """Packet checks of one readout link against the open slots."""
+
+    def __init__(self, link):
+        self.link = link
+        self.reset()
+
+    def reset(self):
+        self.open = []
+        self.words = None
+        self.target = None
+        self.discard = False
+        self.counters = LinkCounters()
+        self.uncertain = []
+        self.late = None
+        self.closed = []
+
+    def resync(self, cycle):
+        self.open = []
+        self.words = None
+        self.target = None
+
+    def open_slot(self, slot):
+        self.open.append(slot)
+
+    def _result(self, slot, status, kept=None):
+        result = LinkResult(status=status, flag=slot.flags[self.link])
+        if status == CLOSE_OK:
+            result.kept, result.kept_sum, result.forced, result.others = kept[:4]
+            result.samples = kept[4]
+        return result
+
+    def _close(self, slot, status, cycle, kept=None):
+        slot.result[self.link] = (self._result(slot, status, kept), cycle)
+        self.open.remove(slot)
+        self.closed.append((cycle, slot.event, status))
+
+    def expire(self, cycle):
+        """Close slots whose timeout crossing starts at or before cycle."""
+        for slot in [s for s in self.open if s.timeout <= cycle]:
+            if slot is self.target:
+                self.target = None
+                self.late = slot
+            self._close(slot, CLOSE_TIMEOUT, slot.timeout)
+            self.counters.timeout += 1
+
+    def word(self, cycle, value):
+        self.expire(cycle)
+        if self.words is None:
+            if is_header(value):
+                self._start(value)
+            else:
+                self.counters.stray_words += 1
+            return
+        if is_header(value):
+            self._end_error(cycle, length=True)
+            self._start(value)
+            return
+        self.words.append(value)
+        count = len(self.words)
+        if count == 2:
+            self._match(cycle)
+        elif count == PACKET_WORDS:
+            self._finish(cycle)
+
+    def _start(self, value):
+        self.words = [value]
+        self.target = None
+        self.late = None
+        self.discard = False
+        self.length_error = False
+
+    def _match(self, cycle):
+        event = self.words[0] & 0xFFFFFF
+        bunch = (self.words[1] >> 12) & 0xFFF
+        if (self.words[1] & 0xFFF) != DATA_WORDS:
+            self.length_error = True
+        for index, slot in enumerate(self.open):
+            if slot.opened <= cycle and slot.event == event and slot.bunch == bunch:
+                for older in self.open[:index]:
+                    self._close(older, CLOSE_MISSING, cycle)
+                    self.counters.missing += 1
+                self.target = slot
+                return
+        self.discard = True
+        self.counters.header_mismatch += 1
+
+    def _end_error(self, cycle, length):
+        if self.target is not None and self.target in self.open:
+            self._close(self.target, CLOSE_ERROR, cycle)
+            if length:
+                self.counters.length += 1
+            else:
+                self.counters.crc += 1
+        self.words = None
+        self.target = None
+
+    def _finish(self, cycle):
+        words = self.words
+        trailer = words[-1]
+        good = not self.length_error and trailer >> 24 == TRAILER_MARKER and crc16_words(words[:-1]) == trailer & 0xFFFF
+        late = self.late
+        if late is not None and good and cycle <= late.timeout + TIMEOUT_MARGIN:
+            # timed out just before its trailer: the design may have closed it normally
+            result, closed = late.result[self.link]
+            late.result[self.link] = (result, closed, self._result(late, CLOSE_OK, self._kept(late, words)))
+            self.uncertain.append((late.event, cycle, "trailer close to its timeout"))
+        if self.target is None or self.target not in self.open:
+            self.words = None
+            self.target = None
+            return
+        if self.length_error or trailer >> 24 != TRAILER_MARKER:
+            self._end_error(cycle, length=True)
+            return
+        if not good:
+            self._end_error(cycle, length=False)
+            return
+        slot = self.target
+        kept = self._kept(slot, words)
+        self._close(slot, CLOSE_OK, cycle, kept)
+        if slot.timeout - TIMEOUT_MARGIN <= cycle:
+            result, closed = slot.result[self.link]
+            slot.result[self.link] = (result, closed, self._result(slot, CLOSE_TIMEOUT))
+            self.uncertain.append((slot.event, cycle, "trailer close to its timeout"))
+        self.words = None
+        self.target = None
+
+    def _kept(self, slot, words):
+        samples = []
+        for channel in range(CHANNELS):
+            data = words[2 + 3 * channel:5 + 3 * channel]
+            samples.append([(data[j // 2] >> (16 * (j % 2))) & 0xFFFF for j in range(SAMPLES)])
+        flag = slot.flags[self.link]
+        mask = slot.settings.force_mask[self.link]
+        kept, total, forced, others = suppress(samples, flag, mask, slot.settings)
+        return kept, total, forced, others, {c: samples[c] for c in kept}

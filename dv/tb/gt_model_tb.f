@@ -1,0 +1,1 @@
+gt_model_tb.sv

@@ -1,0 +1,5 @@
+-F ../../rtl/gt_top.f
+../models/gt_tl_phy_model.sv
+../models/gt_timing_rx_model.sv
+gt_trigger_monitor.sv
+gt_trigger_tb.sv

@@ -1,0 +1,167 @@
+"""Port layouts of the output handler and the fragments expected from them."""
+
+import zlib
+
+TOWERS = 32
+BUILDERS = 4
+NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
+MASK32 = (1 << 32) - 1
+
+
+class Layout:
+    """A packed struct, first field in the highest bits."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, values):
+        word = 0
+        for name, width in self.fields:
+            value = values.get(name, 0)
+            if isinstance(value, (list, tuple)):
+                value = array_pack(value, width // len(value))
+            assert 0 <= value < 1 << width, name
+            word = (word << width) | value
+        return word
+
+
+def array_pack(elements, width):
+    """Packed array [n-1:0][width-1:0], element 0 in the low bits."""
+    word = 0
+    for index, element in enumerate(elements):
+        assert 0 <= element < 1 << width
+        word |= element << (index * width)
+    return word
+
+
+def words_to_beat(words):
+    return array_pack([w & MASK32 for w in words], 32)
+
+
+def beat_words(beat):
+    return [(beat >> (32 * k)) & MASK32 for k in range(4)]
+
+
+TIMING = Layout(
+    ("running", 1), ("xing_start", 1), ("phase", 3), ("bunch", 12), ("orbit", 32),
+    ("xing", 16), ("bc0", 1), ("l1a", 1), ("resync", 1), ("ecr", 1),
+)
+RECORD = Layout(
+    ("prim_single", 1), ("prim_bad", 1), ("flag_single", 1), ("flag_bad", 1),
+    ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1),
+    ("above_max", 1), ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21),
+    ("quadrant", 76), ("flag", 64), ("class_code", 64), ("halo_missing", 8),
+)
+DESC = Layout(("event_type", 3), ("event_number", 24), ("bunch", 12), ("orbit", 32),
+              ("slot", 3), ("record", RECORD.width))
+DECISION = Layout(
+    ("reject", 1), ("incomplete", 1), ("filter_enable", 1), ("above_min", 1),
+    ("above_max", 1), ("in_window", 1), ("energy", 28), ("forced_count", 16),
+    ("other_count", 16),
+)
+
+
+def random_record(rng):
+    return dict(
+        prim_single=rng.getrandbits(1), prim_bad=rng.getrandbits(1),
+        flag_single=rng.getrandbits(1), flag_bad=rng.getrandbits(1),
+        cet=[rng.getrandbits(8) for _ in range(TOWERS)],
+        fine_grain=rng.getrandbits(32), tower_error=rng.getrandbits(32),
+        in_window=rng.getrandbits(1), above_max=rng.getrandbits(1),
+        above_min=rng.getrandbits(1), bc0_tag=rng.getrandbits(1), bunch=rng.getrandbits(12),
+        total=rng.getrandbits(21), quadrant=[rng.getrandbits(19) for _ in range(4)],
+        flag=[rng.getrandbits(2) for _ in range(TOWERS)],
+        class_code=[rng.randrange(3) for _ in range(TOWERS)],
+        halo_missing=rng.getrandbits(8),
+    )
+
+
+def random_decision(rng, reject):
+    return dict(
+        reject=int(reject), incomplete=rng.getrandbits(1), filter_enable=rng.getrandbits(1),
+        above_min=rng.getrandbits(1), above_max=rng.getrandbits(1),
+        in_window=rng.getrandbits(1), energy=rng.getrandbits(28),
+        forced_count=rng.getrandbits(16), other_count=rng.getrandbits(16),
+    )
+
+
+def random_block(rng, builder, length):
+    """A block of `length` beats whose first word is the block header."""
+    beats = [rng.getrandbits(128) for _ in range(length)]
+    header = (0xB0 + builder) << 24 | length << 16 | rng.getrandbits(16)
+    beats[0] = (beats[0] & ~MASK32) | header
+    return beats
+
+
+def record_status(record):
+    return (record["prim_single"] | record["prim_bad"] << 1 | record["flag_single"] << 2
+            | record["flag_bad"] << 3)
+
+
+def decision_status(decision):
+    return (decision["filter_enable"] << 4 | decision["above_min"] << 5
+            | decision["above_max"] << 6 | decision["in_window"] << 7
+            | decision["incomplete"] << 8)
+
+
+def header_beat(event_number, event_type, bunch, orbit, status, length):
+    return words_to_beat([
+        0xF0 << 24 | event_number,
+        event_type << 29 | bunch,
+        orbit,
+        status << 16 | length,
+    ])
+
+
+def trigger_beats(record):
+    cet = record["cet"]
+    window = (record["in_window"] << 31 | record["above_max"] << 30 | record["above_min"] << 29
+              | record["bc0_tag"] << 12 | record["bunch"])
+    return [
+        array_pack(cet[:16], 8),
+        array_pack(cet[16:], 8),
+        words_to_beat([record["fine_grain"], record["tower_error"], window, record["total"]]),
+        words_to_beat(record["quadrant"]),
+    ]
+
+
+def flag_beats(record, decision):
+    return [
+        array_pack(record["flag"] + record["class_code"], 2),
+        words_to_beat([decision["energy"],
+                       decision["forced_count"] << 16 | decision["other_count"],
+                       record["halo_missing"], 0]),
+    ]
+
+
+def beat_bytes(beats):
+    return b"".join(beat.to_bytes(16, "little") for beat in beats)
+
+
+def trailer_beat(sent, truncated=False):
+    """Trailer after the beats `sent`, with their zlib CRC-32."""
+    crc = zlib.crc32(beat_bytes(sent))
+    return words_to_beat([crc, 0xF1 << 24 | (len(sent) + 1), int(truncated), 0])
+
+
+def expected_fragment(desc, decision=None, blocks=None):
+    """Beats of the fragment for a descriptor, its decision and blocks."""
+    kind = desc["event_type"]
+    record = desc["record"]
+    number = desc["event_number"]
+    if kind == NORMAL and decision["reject"]:
+        status = record_status(record) | decision_status(decision)
+        beats = [header_beat(number, REJECTED, desc["bunch"], desc["orbit"], status, 2)]
+    elif kind == NORMAL:
+        status = record_status(record) | decision_status(decision)
+        data = [beat for block in blocks for beat in block]
+        length = 1 + 4 + 2 + len(data) + 1
+        beats = [header_beat(number, NORMAL, desc["bunch"], desc["orbit"], status, length)]
+        beats += trigger_beats(record) + flag_beats(record, decision) + data
+    elif kind == EMPTY:
+        beats = [header_beat(number, EMPTY, desc["bunch"], desc["orbit"],
+                             record_status(record), 2)]
+    else:
+        beats = [header_beat(number, kind, 0, 0, 0, 2)]
+    return beats + [trailer_beat(beats)]

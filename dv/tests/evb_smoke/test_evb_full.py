@@ -1,0 +1,160 @@
+"""The event builder with its output handler, from readout closes to fragments."""
+
+import zlib
+from collections import deque
+
+import cocotb
+
+from evb_ref import BUILDERS, random_event
+from test_evb_smoke import Bench, filter_config
+
+NORMAL, EMPTY, REJECTED = 0, 1, 2
+RECORD_W = 573
+TRIGGER_BEATS = 4
+FLAG_BEATS = 2
+MASK32 = (1 << 32) - 1
+
+
+def words_beat(words):
+    return sum((w & MASK32) << (32 * k) for k, w in enumerate(words))
+
+
+def descriptor(kind, number, bunch, orbit, slot):
+    """gt_frag_desc_t with an all-zero trigger record."""
+    return ((((kind << 24 | number) << 12 | bunch) << 32 | orbit) << 3 | slot) << RECORD_W
+
+
+def fragment(kind, number, bunch, orbit, decision=None, blocks=()):
+    status = 0
+    body = []
+    if decision is not None:
+        status = ((decision["filter_enable"] << 4) | (decision["above_min"] << 5)
+                  | (decision["above_max"] << 6) | (decision["in_window"] << 7)
+                  | (decision["incomplete"] << 8))
+    if kind == NORMAL:
+        body += [0] * TRIGGER_BEATS
+        body += [0, words_beat([decision["energy"],
+                                (decision["forced_count"] << 16) | decision["other_count"],
+                                0, 0])]
+        for block in blocks:
+            body += block
+    length = len(body) + 2
+    header = words_beat([0xF0000000 | number, (kind << 29) | bunch, orbit,
+                         (status << 16) | length])
+    beats = [header] + body
+    crc = zlib.crc32(b"".join(b.to_bytes(16, "little") for b in beats))
+    beats.append(words_beat([crc, 0xF1000000 | length, 0, 0]))
+    return beats
+
+
+class FullBench(Bench):
+    """Adds the latency-buffer descriptors and the AXI4-Stream sink."""
+
+    def reset_model(self):
+        super().reset_model()
+        self.ready = 0
+        self.descriptors = deque()
+        self.fragments = deque()
+        self.received = []
+        self.event_number = 0
+
+    def add_normal(self, links, **kwargs):
+        event = self.add_event(links, **kwargs)
+        number = self.event_number
+        self.event_number += 1
+        bunch = self.rng.getrandbits(12)
+        orbit = self.rng.getrandbits(32)
+        self.descriptors.append(descriptor(NORMAL, number, bunch, orbit, event.slot))
+        kind = REJECTED if event.decision["reject"] else NORMAL
+        self.fragments.append(fragment(kind, number, bunch, orbit, event.decision,
+                                       event.blocks))
+        return event
+
+    def add_empty(self):
+        number = self.event_number
+        self.event_number += 1
+        bunch = self.rng.getrandbits(12)
+        orbit = self.rng.getrandbits(32)
+        self.descriptors.append(descriptor(EMPTY, number, bunch, orbit, 0))
+        self.fragments.append(fragment(EMPTY, number, bunch, orbit))
+
+    def output_side(self):
+        dut = self.dut
+        dut.l1b_evb_desc_valid.value = int(bool(self.descriptors))
+        if self.descriptors:
+            dut.l1b_evb_desc.value = self.descriptors[0]
+        self.ready = int(not self.frozen and self.rng.random() < self.take)
+        dut.m_axis_tready.value = self.ready
+
+    def settled(self):
+        dut = self.dut
+        if int(dut.evb_l1b_desc_pop.value):
+            self.descriptors.popleft()
+        if self.ready and int(dut.m_axis_tvalid.value):
+            assert int(dut.m_axis_tkeep.value) == 0xFFFF
+            self.received.append(int(dut.m_axis_tdata.value))
+            if int(dut.m_axis_tlast.value):
+                assert self.fragments, "fragment with no L1A"
+                expected = self.fragments.popleft()
+                got = self.received
+                self.received = []
+                assert len(got) == len(expected), \
+                    f"fragment of {len(got)} beats, expected {len(expected)}"
+                for k, (g, e) in enumerate(zip(got, expected)):
+                    assert g == e, f"fragment beat {k}\n got {g:032x}\n exp {e:032x}"
+                self.blocks_done += 1
+
+    async def start(self):
+        self.dut.l1b_evb_desc_valid.value = 0
+        self.dut.l1b_evb_desc.value = 0
+        self.dut.m_axis_tready.value = 0
+        await super().start()
+
+    async def finish(self, limit=30000):
+        for _ in range(limit):
+            if not self.fragments and self.count == 0 and not self.closes:
+                return
+            await self.step()
+        raise AssertionError(f"{len(self.fragments)} fragments still expected")
+
+
+@cocotb.test()
+async def fragments_in_order(dut):
+    """Normal, rejected and empty events with output backpressure, checked beat by beat."""
+    bench = FullBench(dut, cocotb.RANDOM_SEED + 10)
+    await bench.start()
+    bench.set_config(filter_config(bench.rng))
+    while bench.event_number < 40:
+        if bench.rng.random() < 0.2:
+            bench.add_empty()
+        elif bench.free():
+            early = (bench.rng.randrange(BUILDERS),) if bench.rng.random() < 0.3 else ()
+            bench.add_normal(random_event(bench.rng, "mixed", 0.03), early=early)
+        await bench.idle(bench.rng.randrange(0, 70))
+    await bench.finish()
+    assert bench.blocks_done == 40
+
+
+@cocotb.test()
+async def reject_with_output_stopped(dut):
+    """Rejects decide, release and later give their two-beat fragments in order."""
+    bench = FullBench(dut, cocotb.RANDOM_SEED + 11)
+    await bench.start()
+    cfg = filter_config(bench.rng)
+    cfg.minimum = (1 << 28) - 2
+    cfg.maximum = (1 << 28) - 1
+    bench.set_config(cfg)
+    bench.frozen = True
+    for _ in range(12):
+        while not bench.free():
+            await bench.step()
+        bench.add_normal(random_event(bench.rng, "dense", 0.0))
+        await bench.idle(20)
+    for _ in range(1000):
+        if bench.releases == 12:
+            break
+        await bench.step()
+    assert bench.releases == 12, "rejects waited on the stopped output"
+    bench.frozen = False
+    await bench.finish()
+    assert bench.blocks_done == 12

@@ -1,0 +1,381 @@
+"""Cycle-level bench for the latency buffer with an independent expectation model."""
+
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from structs import (
+    BCAST, BUSY, DESC, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
+    READOUT_CFG, READY, RECORD, SRFLAGS, SUMS, TIMING, TOWERS, WARNING, array_pack,
+)
+
+ORBIT_LEN = 64
+FIFO_DEPTH = 64
+SLOTS = 8
+EVENT_MASK = (1 << 24) - 1
+# trigger-path results of crossing X arrive in crossing X + 3, the flags in X + 5
+PRIM_DELAY, PRIM_PHASE = 3, 5
+FLAG_DELAY, FLAG_PHASE = 5, 3
+
+
+class Bench:
+    def __init__(self, dut, seed, latency=20, timeout=12, zs=(2, 140, 110)):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.latency = latency
+        self.timeout = timeout
+        self.zs = zs
+        self.commands = {}
+        self.throttle = {}
+        self.injects = {}
+        self.skip = set()
+        self.pop_chance = 0.5
+        self.exact_runs = True
+        self.release_slow = 0.3
+        self.cycle = 0
+        self.phase = 0
+        self.xing = -1
+        self.records = {}
+        self.prim_rows = {}
+        self.flag_rows = {}
+        self.lookups = {}
+        self.accepted = {}
+        self.inject = None
+        self.expected = deque()
+        self.fifo_count = 0
+        self.lost = False
+        self.next_event = 0
+        self.slots = deque()
+        self.slot_head = 0
+        self.bcast_due = {}
+        self.timeout_due = {}
+        self.releases = deque()
+        self.last_release = 0
+        self.counts = dict(single=0, double=0, stale=0, empty=0, lost=0, tcd_lost=0)
+        self.seen = dict(single=0, double=0, stale=0, empty=0, lost=0, tcd_lost=0)
+        self.popped = []
+        self.bcasts = 0
+        self.timeouts = 0
+
+    # setup
+
+    async def start(self, clock=True, settle=3):
+        dut = self.dut
+        if clock:
+            Clock(dut.clk, 10, unit="ns").start()
+        dut.rst_n.value = 0
+        dut.tcd_timing.value = 0
+        dut.tcd_throttle.value = READY
+        dut.csr_readout_cfg.value = READOUT_CFG.pack(
+            latency=self.latency, zs_mode=self.zs[0], zs_normal=self.zs[1],
+            zs_minimal=self.zs[2], timeout=self.timeout)
+        dut.csr_inject.value = 0
+        for name in ("tpg_l1b", "tet_l1b", "srp_l1b"):
+            getattr(dut, name + "_valid").value = 0
+        dut.tpg_l1b_prim.value = 0
+        dut.tet_l1b_sums.value = 0
+        dut.srp_l1b_flags.value = 0
+        dut.evb_l1b_release.value = 0
+        dut.evb_l1b_desc_pop.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(settle):
+            await FallingEdge(dut.clk)
+
+    # trigger path
+
+    def record_of(self, xing):
+        if xing not in self.records:
+            rng = self.rng
+            bunch = xing % ORBIT_LEN
+            self.records[xing] = dict(
+                cet=[rng.getrandbits(8) for _ in range(TOWERS)],
+                fine_grain=rng.getrandbits(32), tower_error_prim=rng.getrandbits(32),
+                bc0_tag=int(bunch == 0), bunch=bunch,
+                quadrant=[rng.getrandbits(19) for _ in range(4)], total=rng.getrandbits(21),
+                window=rng.getrandbits(3),
+                flag=[rng.getrandbits(2) for _ in range(TOWERS)],
+                class_code=[rng.randrange(3) for _ in range(TOWERS)],
+                tower_error=rng.getrandbits(32), halo_missing=rng.getrandbits(8),
+            )
+        return self.records[xing]
+
+    def inject_kind(self, target):
+        if self.inject is None or self.inject["target"] != target:
+            return None
+        if self.inject["bit_a"] >= 72 and self.inject["bit_b"] >= 72:
+            return None
+        same = self.inject["bit_a"] == self.inject["bit_b"]
+        one_outside = (self.inject["bit_a"] >= 72) != (self.inject["bit_b"] >= 72)
+        return "single" if same or one_outside else "double"
+
+    def drive_trigger(self):
+        dut = self.dut
+        dut.tpg_l1b_valid.value = 0
+        dut.tet_l1b_valid.value = 0
+        dut.srp_l1b_valid.value = 0
+        prim_x = self.xing - PRIM_DELAY
+        if prim_x >= 0 and prim_x not in self.skip:
+            rec = self.record_of(prim_x)
+            tag = dict(tag_bc0=rec["bc0_tag"], tag_bunch=rec["bunch"], tag_xing=prim_x & 0xFFFF)
+            if self.phase == PRIM_PHASE:
+                dut.tpg_l1b_prim.value = PRIM.pack(
+                    **tag, tower_error=rec["tower_error_prim"], fine_grain=rec["fine_grain"],
+                    cet=rec["cet"])
+                dut.tpg_l1b_valid.value = 1
+                self.prim_rows[prim_x % 1024] = dict(xing=prim_x, inject=self.inject_kind(1))
+            elif self.phase == PRIM_PHASE + 1:
+                dut.tet_l1b_sums.value = SUMS.pack(
+                    **tag, quadrant=rec["quadrant"], total=rec["total"],
+                    above_min=rec["window"] & 1, above_max=(rec["window"] >> 1) & 1,
+                    in_window=rec["window"] >> 2)
+                dut.tet_l1b_valid.value = 1
+        flag_x = self.xing - FLAG_DELAY
+        if flag_x >= 0 and flag_x not in self.skip and self.phase == FLAG_PHASE:
+            rec = self.record_of(flag_x)
+            dut.srp_l1b_flags.value = SRFLAGS.pack(
+                tag_bc0=rec["bc0_tag"], tag_bunch=rec["bunch"], tag_xing=flag_x & 0xFFFF,
+                halo_missing=rec["halo_missing"], tower_error=rec["tower_error"],
+                class_code=rec["class_code"], flag=rec["flag"])
+            dut.srp_l1b_valid.value = 1
+            self.flag_rows[flag_x % 1024] = dict(xing=flag_x, inject=self.inject_kind(2))
+
+    def read_lookup(self):
+        tag = (self.xing - self.latency) & 0xFFFF
+        status = dict(prim_single=0, prim_bad=0, flag_single=0, flag_bad=0)
+        counts = dict(single=0, double=0, stale=0)
+        record = dict(flag=FORCED_FLAGS)
+        prim = self.prim_rows.get(tag % 1024)
+        if prim is None or (prim["inject"] != "double" and (prim["xing"] >> 10) & 63 != tag >> 10):
+            status["prim_bad"] = 1
+            counts["stale"] += 1
+        elif prim["inject"] == "double":
+            status["prim_bad"] = 1
+            counts["double"] += 1
+        else:
+            if prim["inject"] == "single":
+                status["prim_single"] = 1
+                counts["single"] += 1
+            rec = self.record_of(prim["xing"])
+            record.update(
+                cet=array_pack(rec["cet"], 8), fine_grain=rec["fine_grain"],
+                bc0_tag=rec["bc0_tag"], bunch=rec["bunch"],
+                quadrant=array_pack(rec["quadrant"], 19), total=rec["total"],
+                above_min=rec["window"] & 1, above_max=(rec["window"] >> 1) & 1,
+                in_window=rec["window"] >> 2)
+        flag = self.flag_rows.get(tag % 1024)
+        if flag is None or (flag["inject"] != "double" and (flag["xing"] >> 10) & 63 != tag >> 10):
+            status["flag_bad"] = 1
+            counts["stale"] += 1
+        elif flag["inject"] == "double":
+            status["flag_bad"] = 1
+            counts["double"] += 1
+        else:
+            if flag["inject"] == "single":
+                status["flag_single"] = 1
+                counts["single"] += 1
+            rec = self.record_of(flag["xing"])
+            record.update(flag=array_pack(rec["flag"], 2),
+                          class_code=array_pack(rec["class_code"], 2),
+                          tower_error=rec["tower_error"], halo_missing=rec["halo_missing"])
+        self.lookups[self.xing] = dict(record=RECORD.pack(**status, **record), flag=record["flag"])
+        # the counters see every L1A that takes a FIFO entry
+        for _ in range(self.accepted.pop(self.xing, 0)):
+            for name, value in counts.items():
+                self.counts[name] += value
+
+    # fast commands and the expected event stream
+
+    def timing_word(self, commands):
+        start = self.phase == 1
+        return TIMING.pack(
+            running=int(self.xing >= 0), xing_start=int(start), phase=self.phase,
+            bunch=max(self.xing, 0) % ORBIT_LEN, orbit=max(self.xing, 0) // ORBIT_LEN,
+            xing=max(self.xing, 0) & 0xFFFF, bc0=int("bc0" in commands),
+            l1a=int("l1a" in commands), resync=int("resync" in commands),
+            ecr=int("ecr" in commands))
+
+    def apply_commands(self, commands, throttle):
+        if "resync" in commands:
+            self.expected = deque(dict(type=FLUSHED, number=e["number"]) for e in self.expected)
+            self.fifo_count = 0
+            self.lost = False
+            self.next_event = 0
+            self.slots.clear()
+            self.slot_head = 0
+            self.bcast_due.clear()
+            self.timeout_due.clear()
+            self.releases.clear()
+        if "ecr" in commands and ("resync" in commands or not self.lost):
+            self.next_event = 0
+        if "l1a" not in commands:
+            return
+        number = self.next_event
+        self.next_event = (number + 1) & EVENT_MASK
+        if self.lost or self.fifo_count == FIFO_DEPTH:
+            self.expected.append(dict(type=LOST, number=number))
+            self.counts["lost"] += 1
+            self.counts["tcd_lost"] += 1
+            self.lost = True
+            return
+        open_throttle = "resync" in commands or throttle in (READY, WARNING)
+        normal = open_throttle and len(self.slots) < SLOTS
+        entry = dict(type=NORMAL if normal else EMPTY, number=number,
+                     bunch=self.xing % ORBIT_LEN, orbit=self.xing // ORBIT_LEN, xing=self.xing,
+                     slot=0)
+        if normal:
+            slot = (self.slot_head + len(self.slots)) % SLOTS
+            entry["slot"] = slot
+            self.slots.append(dict(slot=slot, number=number, xing=self.xing,
+                                   bunch=self.xing % ORBIT_LEN, broadcast=False))
+        else:
+            self.counts["empty"] += 1
+        self.fifo_count += 1
+        self.accepted[self.xing] = self.accepted.get(self.xing, 0) + 1
+        self.expected.append(entry)
+
+    # registered outputs, checked against the state after the previous cycle
+
+    def check_registered(self):
+        dut = self.dut
+        assert int(dut.l1b_tcd_fifo_count.value) == self.fifo_count, \
+            f"cycle {self.cycle}: fifo count {int(dut.l1b_tcd_fifo_count.value)} != {self.fifo_count}"
+        assert int(dut.l1b_tcd_open_slots.value) == len(self.slots), \
+            f"cycle {self.cycle}: open slots {int(dut.l1b_tcd_open_slots.value)} != {len(self.slots)}"
+        assert int(dut.l1b_csr_next_event.value) == self.next_event, f"cycle {self.cycle}: next event"
+        events = EVENTS.unpack(int(dut.l1b_csr_events.value))
+        for name, field in (("single", "ecc_single"), ("double", "ecc_double"),
+                            ("stale", "stale"), ("empty", "empty_event"), ("lost", "lost_event")):
+            self.seen[name] += events[field]
+        self.seen["tcd_lost"] += int(dut.l1b_tcd_lost.value)
+        if int(dut.l1b_csr_inject_done.value):
+            assert self.inject is not None, "inject done without a request"
+            self.inject = None
+            dut.csr_inject.value = 0
+
+        due = self.bcast_due.pop(self.cycle, None)
+        valid = int(dut.l1b_rin_bcast_valid.value)
+        assert valid == (due is not None), f"cycle {self.cycle}: broadcast {valid}, expected {due}"
+        if valid:
+            got = BCAST.unpack(int(dut.l1b_rin_bcast.value))
+            want = dict(slot=due["slot"], event_number=due["number"], bunch=due["bunch"],
+                        flag=self.lookups[due["xing"]]["flag"], zs_mode=self.zs[0],
+                        zs_normal=self.zs[1], zs_minimal=self.zs[2])
+            assert got == want, f"cycle {self.cycle}: broadcast {got} != {want}"
+            due["broadcast"] = True
+            self.bcasts += 1
+            self.schedule_release(due)
+
+        due = self.timeout_due.pop(self.cycle, None)
+        valid = int(dut.l1b_rin_timeout.value)
+        assert valid == (due is not None), f"cycle {self.cycle}: time-out {valid}, expected {due}"
+        if valid:
+            assert int(dut.l1b_rin_timeout_slot.value) == due["slot"], "time-out slot"
+            self.timeouts += 1
+
+    def schedule_release(self, slot):
+        crossings = (self.rng.randint(1, max(1, self.timeout - 3)) if self.rng.random() >
+                     self.release_slow else self.rng.randint(self.timeout + 2, self.timeout + 5))
+        when = max(self.cycle + 8 * crossings, self.last_release + 1)
+        self.last_release = when
+        self.releases.append((when, slot))
+
+    # evb emulation
+
+    def check_desc(self, entry):
+        got = DESC.unpack(int(self.dut.l1b_evb_desc.value))
+        assert got["event_type"] == entry["type"], \
+            f"cycle {self.cycle}: type {got['event_type']} != {entry}"
+        if entry["type"] in (LOST, FLUSHED) and not self.exact_runs:
+            entry = dict(entry, number=got["event_number"])
+        assert got["event_number"] == entry["number"], \
+            f"cycle {self.cycle}: number {got['event_number']} != {entry}, after {self.popped[-6:]}"
+        if entry["type"] in (NORMAL, EMPTY):
+            lookup = self.lookups[entry["xing"]]
+            want = dict(event_type=entry["type"], event_number=entry["number"],
+                        bunch=entry["bunch"], orbit=entry["orbit"], slot=entry["slot"],
+                        record=lookup["record"])
+            if got != want:
+                diff = {k: (hex(got[k]), hex(want[k])) for k in want if got[k] != want[k]}
+                if "record" in diff:
+                    g, w = RECORD.unpack(got["record"]), RECORD.unpack(want["record"])
+                    diff["record"] = {k: (hex(g[k]), hex(w[k])) for k in w if g[k] != w[k]}
+                raise AssertionError(f"cycle {self.cycle}: descriptor {diff}")
+        else:
+            assert got["bunch"] == 0 and got["orbit"] == 0 and got["record"] == 0, \
+                f"cycle {self.cycle}: lost or flushed descriptor carries data"
+        self.popped.append((entry["type"], entry["number"]))
+
+    # one crossing phase per cycle
+
+    async def step(self, pop_enable=True):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.check_registered()
+
+        self.phase = (self.phase + 1) % 8
+        if self.phase == 1:
+            self.xing += 1
+        commands = self.commands.get(self.xing, ()) if self.phase == 1 else ()
+        throttle = self.throttle.get(self.xing, READY)
+        dut.tcd_timing.value = self.timing_word(commands)
+        dut.tcd_throttle.value = throttle
+        if self.xing >= 0 and self.phase == 1 and self.xing in self.injects:
+            self.inject = dict(self.injects[self.xing])
+            dut.csr_inject.value = INJECT.pack(**self.inject)
+        self.drive_trigger()
+        if self.xing >= 0 and self.phase == 2:
+            self.read_lookup()
+
+        # broadcasts go out at phase 4 of the crossing after the L1A
+        if self.phase == 3:
+            for slot in self.slots:
+                if not slot.get("scheduled") and slot["xing"] < self.xing:
+                    slot["scheduled"] = True
+                    self.bcast_due[self.cycle + 1] = slot
+                    break
+        if self.phase == 1:
+            for slot in self.slots:
+                if slot["xing"] + self.timeout == self.xing and slot.get("scheduled"):
+                    self.timeout_due[self.cycle + 1] = slot
+
+        self.apply_commands(commands, throttle)
+
+        await Timer(1, unit="ns")
+        pop = 0
+        if pop_enable and int(dut.l1b_evb_desc_valid.value) and self.rng.random() < self.pop_chance:
+            assert self.expected, f"cycle {self.cycle}: descriptor with nothing expected"
+            entry = self.expected.popleft()
+            self.check_desc(entry)
+            if entry["type"] in (NORMAL, EMPTY):
+                self.fifo_count -= 1
+            pop = 1
+        dut.evb_l1b_desc_pop.value = pop
+
+        release = 0
+        if self.releases and self.releases[0][0] <= self.cycle and self.phase != 1:
+            _, slot = self.releases.popleft()
+            assert self.slots and self.slots[0] is slot
+            self.slots.popleft()
+            self.slot_head = (self.slot_head + 1) % SLOTS
+            release = 1
+        dut.evb_l1b_release.value = release
+
+    async def run(self, crossings, pop_enable=True):
+        for _ in range(8 * crossings):
+            await self.step(pop_enable)
+
+    async def drain(self, limit=4000):
+        self.pop_chance = 1.0
+        for _ in range(limit):
+            if not self.expected and not self.slots:
+                break
+            await self.step()
+        for _ in range(16):
+            await self.step()
+        assert not self.expected, f"{len(self.expected)} descriptors never shown"
+        assert self.counts == self.seen, f"counters {self.seen} != {self.counts}"

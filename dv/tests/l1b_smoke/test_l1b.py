@@ -1,0 +1,138 @@
+import cocotb
+
+from bench import Bench
+from structs import BUSY, EMPTY, FLUSHED, LOST, NORMAL, WARNING
+
+
+@cocotb.test()
+async def normal_flow(dut):
+    """Random L1As with busy spells, random pops and slow releases that time out."""
+    bench = Bench(dut, seed=11, latency=20, timeout=12)
+    xing = 30
+    while xing < 330:
+        bench.commands[xing] = {"l1a"}
+        xing += bench.rng.randint(3, 12)
+    for xing in range(120, 150):
+        bench.throttle[xing] = BUSY
+    for xing in range(200, 230):
+        bench.throttle[xing] = WARNING
+    bench.commands[250] = {"l1a", "ecr"}
+    await bench.start()
+    await bench.run(340)
+    await bench.drain()
+    types = [kind for kind, _ in bench.popped]
+    assert types.count(NORMAL) > 20 and types.count(EMPTY) > 2, types
+    assert bench.bcasts == types.count(NORMAL)
+    assert bench.timeouts > 3, bench.timeouts
+    assert bench.counts["stale"] == 0
+
+
+@cocotb.test()
+async def stale_and_ecc(dut):
+    """Unwritten rows, injected single and double errors and a wrong stamp after the wrap."""
+    bench = Bench(dut, seed=12, latency=30, timeout=40)
+    bench.commands[5] = {"l1a"}
+    bench.injects[40] = dict(target=1, bit_a=5, bit_b=5)
+    bench.commands[67] = {"l1a"}
+    bench.injects[50] = dict(target=1, bit_a=9, bit_b=60)
+    bench.commands[77] = {"l1a"}
+    bench.injects[60] = dict(target=2, bit_a=33, bit_b=33)
+    bench.commands[85] = {"l1a"}
+    bench.injects[70] = dict(target=2, bit_a=0, bit_b=71)
+    bench.commands[95] = {"l1a"}
+    bench.injects[80] = dict(target=1, bit_a=70, bit_b=70)
+    bench.commands[107] = {"l1a"}
+    bench.skip |= {1030, 1040}
+    bench.commands[1060] = {"l1a"}
+    bench.commands[1070] = {"l1a"}
+    bench.commands[1080] = {"l1a"}
+    await bench.start()
+    await bench.run(1100)
+    await bench.drain()
+    assert bench.counts == dict(single=3, double=2, stale=6, empty=0, lost=0, tcd_lost=0), \
+        bench.counts
+
+
+@cocotb.test()
+async def lost_resync_ecr(dut):
+    """FIFO overflow, deferred ECR, resync with an L1A and flushed runs from two resyncs."""
+    bench = Bench(dut, seed=13, latency=20, timeout=200)
+    bench.release_slow = 0.0
+    for xing in range(30, 111):
+        bench.commands[xing] = {"l1a"}
+    bench.commands[100] = {"l1a", "ecr"}
+    bench.commands[120] = {"l1a", "resync"}
+    bench.commands[125] = {"l1a"}
+    bench.commands[128] = {"ecr"}
+    bench.commands[130] = {"l1a"}
+    for xing in (170, 173, 176, 180, 183, 195, 205):
+        bench.commands[xing] = {"l1a"}
+    bench.commands[178] = {"ecr"}
+    bench.commands[190] = {"l1a", "resync"}
+    bench.commands[200] = {"resync"}
+    await bench.start()
+    bench.pop_chance = 0.0
+    await bench.run(140)
+    bench.pop_chance = 1.0
+    await bench.run(20)
+    assert not bench.expected
+    bench.pop_chance = 0.0
+    await bench.run(60)
+    await bench.drain()
+    first = bench.popped[:81]
+    assert first == [(FLUSHED, number) for number in range(81)], first
+    assert bench.popped[81:84] == [(NORMAL, 0), (NORMAL, 1), (NORMAL, 0)], bench.popped[81:84]
+    tail = bench.popped[84:]
+    assert tail == [(FLUSHED, n) for n in (1, 2, 3, 0, 1, 0, 1)] + [(NORMAL, 0)], tail
+    assert bench.counts["lost"] == 17 and bench.counts["tcd_lost"] == 17
+    assert LOST not in [kind for kind, _ in bench.popped]
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with events, slots and lost runs pending, then a clean run from the first cycle."""
+    bench = Bench(dut, seed=14, latency=20, timeout=12)
+    for xing in range(20, 110):
+        bench.commands[xing] = {"l1a"}
+    await bench.start()
+    bench.pop_chance = 0.0
+    await bench.run(100)
+    assert bench.counts["lost"] > 0 and bench.expected
+
+    bench = Bench(dut, seed=15, latency=12, timeout=12)
+    xing = 0
+    while xing < 150:
+        bench.commands[xing] = {"l1a"}
+        xing += bench.rng.randint(1, 6)
+    await bench.start(clock=False, settle=0)
+    await bench.run(160)
+    await bench.drain()
+    assert bench.popped[0] == (NORMAL, 0), bench.popped[0]
+    assert bench.counts["stale"] >= 2
+
+
+@cocotb.test()
+async def run_queue_overflow(dut):
+    """More ECR segments than runs: one descriptor per L1A in order, own numbers kept."""
+    bench = Bench(dut, seed=16, latency=20, timeout=200)
+    bench.release_slow = 0.0
+    bench.exact_runs = False
+    for base in (30, 90):
+        for xing in (0, 4, 8, 12, 16, 18, 22):
+            bench.commands[base + xing] = {"l1a"}
+        for xing in (2, 6, 10, 14, 20):
+            bench.commands[base + xing] = {"ecr"}
+    bench.commands[120] = {"l1a", "resync"}
+    bench.commands[124] = {"l1a"}
+    await bench.start()
+    bench.pop_chance = 0.0
+    await bench.run(60)
+    bench.pop_chance = 1.0
+    await bench.run(20)
+    bench.pop_chance = 0.0
+    await bench.run(50)
+    await bench.drain()
+    numbers = [0, 0, 0, 0, 0, 1, 0]
+    assert bench.popped[:7] == [(NORMAL, number) for number in numbers], bench.popped
+    assert [kind for kind, _ in bench.popped[7:14]] == [FLUSHED] * 7, bench.popped
+    assert bench.popped[14:] == [(NORMAL, 0), (NORMAL, 1)], bench.popped

@@ -1,0 +1,703 @@
+import binascii
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from rin_ref import CHANNELS, ERROR, MISSING, OK, SLOTS, TIMEOUT, RinRef, packet
+
+LINK = 5
+INJECT_DERAND = 3
+CLOSE_LATENCY = 5
+EVENT_BITS = ["derand_double", "derand_single", "stray_word", "header_mismatch", "missing",
+              "timeout", "length", "crc"]
+PACKET_COUNTS = ["crc", "length", "timeout", "missing", "header_mismatch", "stray_word"]
+
+
+def bcast_value(slot, event, bunch, flags, mode, normal, minimal):
+    flag_bits = sum(f << (2 * t) for t, f in enumerate(flags))
+    return ((slot << 134) | (event << 110) | (bunch << 98) | (flag_bits << 34) | (mode << 32)
+            | (normal << 16) | minimal)
+
+
+def inject_value(target, link, bit_a, bit_b):
+    return (target << 19) | (link << 14) | (bit_a << 7) | bit_b
+
+
+def noise_samples(rng, hot=()):
+    samples = []
+    for channel in range(CHANNELS):
+        base = [max(0, min(0x7FFF, int(rng.gauss(100, 2)))) for _ in range(6)]
+        if channel in hot:
+            amplitude = rng.randrange(20, 3000)
+            base = [min(0x7FFF, b + int(amplitude * f))
+                    for b, f in zip(base, (0, 0.3, 1.0, 0.7, 0.4, 0.2))]
+        samples.append(base)
+    return samples
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ref = RinRef()
+        self.cycle = 0
+        self.closes = []
+        self.events = Counter()
+        self.reads = deque()
+        self.granted = deque()
+        self.read_data = []
+        self.refused = 0
+        self.inject_done = 0
+        self.inject = 0
+        self.force_mask = 0
+        self.deferred = None
+        self.sequence = 0
+
+    def later(self, effective, order, op):
+        """Applies op to the reference in the order the unit applies it.
+
+        A word takes effect three cycles after it is on the port, a control in its own
+        cycle. Timeout and resync act before a word of the same cycle, broadcast and
+        release after it.
+        """
+        self.sequence += 1
+        self.deferred.append(((effective, order, self.sequence), op))
+
+    def settle(self, cycle):
+        ready = sorted(d for d in self.deferred if d[0][0] <= cycle)
+        self.deferred = [d for d in self.deferred if d[0][0] > cycle]
+        for _, op in ready:
+            op()
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("tcd_timing", "rl_rin_data", "rl_rin_valid", "csr_rin_force_mask",
+                     "csr_inject", "l1b_rin_bcast", "l1b_rin_bcast_valid", "l1b_rin_timeout",
+                     "l1b_rin_timeout_slot", "evb_rin_release", "evb_rin_meta_slot",
+                     "evb_rin_rd_req", "evb_rin_rd_slot", "evb_rin_rd_entry"):
+            getattr(dut, name).value = 0
+        dut.csr_rin_timeout.value = 64
+        Clock(dut.clk, 2, unit="ns").start()
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+
+    async def step(self, word=None, bcast=None, timeout=None, release=False, resync=False,
+                   meta_slot=0):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rl_rin_valid.value = int(word is not None)
+        if word is not None:
+            dut.rl_rin_data.value = word
+        dut.l1b_rin_bcast_valid.value = int(bcast is not None)
+        if bcast is not None:
+            dut.l1b_rin_bcast.value = bcast
+        dut.l1b_rin_timeout.value = int(timeout is not None)
+        dut.l1b_rin_timeout_slot.value = timeout or 0
+        dut.evb_rin_release.value = int(release)
+        dut.tcd_timing.value = int(resync) << 1
+        dut.csr_rin_force_mask.value = self.force_mask
+        dut.csr_inject.value = self.inject
+        dut.evb_rin_meta_slot.value = meta_slot
+        dut.evb_rin_rd_req.value = int(bool(self.reads))
+        if self.reads:
+            dut.evb_rin_rd_slot.value, dut.evb_rin_rd_entry.value = self.reads[0]
+        await FallingEdge(dut.clk)
+        self.sample()
+        if self.deferred is not None:
+            if word is not None:
+                self.later(self.cycle + 3, 1, lambda: self.ref.word(word))
+            if timeout is not None:
+                self.later(self.cycle, 0, lambda: self.ref.timeout(timeout))
+            if resync:
+                self.later(self.cycle, 0, self.ref.resync)
+            if release:
+                self.later(self.cycle, 2, self.ref.release)
+            self.settle(self.cycle)
+        self.cycle += 1
+
+    def sample(self):
+        dut = self.dut
+        if dut.rin_evb_rd_gnt.value:
+            self.granted.append((self.cycle,) + self.reads.popleft())
+        elif dut.evb_rin_rd_req.value:
+            self.refused += 1
+        if dut.rin_evb_rd_valid.value:
+            cycle, slot, entry = self.granted.popleft()
+            assert cycle == self.cycle - 2, "read data not two cycles after the grant"
+            self.read_data.append((slot, entry, int(dut.rin_evb_rd_data.value),
+                                   int(dut.rin_evb_rd_double.value)))
+        if dut.rin_evb_close_valid.value:
+            v = int(dut.rin_evb_close.value)
+            self.closes.append((self.cycle, (v >> 33) & 7, (v >> 31) & 3, (v >> 10) & 0x1FFFFF,
+                                (v >> 5) & 31, v & 31))
+        events = int(dut.rin_csr_events.value)
+        for bit, name in enumerate(EVENT_BITS):
+            self.events[name] += (events >> bit) & 1
+        self.inject_done += int(dut.rin_csr_inject_done.value)
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def send(self, words, gap=0.0):
+        last = None
+        for w in words:
+            while self.rng.random() < gap:
+                await self.step()
+            last = self.cycle
+            await self.step(word=w)
+            if self.deferred is None:
+                self.ref.word(w)
+        return last
+
+    async def broadcast(self, slot, event, bunch, flag, mode=2, normal=140, minimal=110):
+        flags = [self.rng.randrange(4) for _ in range(32)]
+        flags[LINK] = flag
+        await self.step(bcast=bcast_value(slot, event, bunch, flags, mode, normal, minimal))
+        self.ref.broadcast(slot, event, bunch, flag, mode, normal, minimal, self.force_mask)
+
+    async def timeout(self, slot):
+        await self.step(timeout=slot)
+        self.ref.timeout(slot)
+
+    async def release(self):
+        await self.step(release=True)
+        self.ref.release()
+
+    async def resync(self):
+        await self.step(resync=True)
+        self.ref.resync()
+
+    async def meta(self, slot):
+        await self.step(meta_slot=slot)
+        v = int(self.dut.rin_evb_meta.value)
+        return (v >> 27) & 3, (v >> 25) & 3, v & 0x1FFFFFF
+
+    async def read_all(self):
+        self.read_data = []
+        wanted = sorted(self.ref.entries)
+        self.reads.extend(wanted)
+        while self.reads or self.granted:
+            await self.step()
+        return wanted
+
+    def check_closes(self):
+        got = [c[1:] for c in self.closes]
+        assert got == self.ref.closes, f"closes\n got {got}\n exp {self.ref.closes}"
+
+    def check_counts(self):
+        for name in PACKET_COUNTS:
+            assert self.events[name] == self.ref.counts[name], \
+                f"{name}: got {self.events[name]}, expected {self.ref.counts[name]}"
+
+    async def check_meta(self):
+        for slot, s in enumerate(self.ref.slots):
+            if s is None or s.state != "closed":
+                continue
+            got = await self.meta(slot)
+            expected = (s.status, s.flag, s.kept_mask)
+            assert got == expected, f"slot {slot} meta {got} expected {expected}"
+
+    async def check_reads(self):
+        ok_slots = {c[0] for c in self.ref.closes if c[1] == OK}
+        self.ref.entries = {k: v for k, v in self.ref.entries.items() if k[0] in ok_slots}
+        wanted = await self.read_all()
+        assert len(self.read_data) == len(wanted)
+        for (slot, entry, data, double), key in zip(self.read_data, wanted):
+            assert (slot, entry) == key
+            assert not double, f"double error on {key}"
+            expected = self.ref.entries[key]
+            assert data == expected, f"entry {key}: {data:#x} != {expected:#x}"
+        return len(wanted)
+
+
+@cocotb.test()
+async def clean_packets(dut):
+    """Packets in every mode, checked for closes, latency, meta and every entry."""
+    assert binascii.crc_hqx(b"123456789", 0xFFFF) == 0x29B1
+    bench = Bench(dut, 1)
+    await bench.start()
+    rng = bench.rng
+    # channels 0 to 11 carry the threshold cases below and are never forced
+    bench.force_mask = rng.getrandbits(CHANNELS) & rng.getrandbits(CHANNELS) & ~0xFFF
+    settings = [(0, 2), (1, 2), (2, 2), (3, 2), (0, 1), (2, 0), (1, 3), (0, 2)]
+    tags = []
+    for slot, (flag, mode) in enumerate(settings):
+        tag = (rng.getrandbits(24), rng.getrandbits(12))
+        tags.append(tag)
+        await bench.broadcast(slot, *tag, flag=flag, mode=mode)
+    await bench.idle(4)
+    latencies = []
+    for slot, tag in enumerate(tags):
+        hot = rng.sample(range(CHANNELS), rng.randrange(0, 6))
+        samples = noise_samples(rng, hot)
+        # peaks at and just above a threshold, in every sample position
+        if slot in (0, 2):
+            threshold = 140 if slot == 0 else 110
+            for channel in range(12):
+                samples[channel] = [100] * 6
+                samples[channel][channel % 6] = threshold + channel // 6
+        words = packet(*tag, samples)
+        last = await bench.send(words, gap=0.3 if slot % 2 else 0.0)
+        await bench.idle(12)
+        latencies.append(bench.closes[-1][0] - last)
+    assert latencies == [CLOSE_LATENCY] * len(tags), latencies
+    bench.check_closes()
+    assert all(c[1] == OK for c in bench.ref.closes)
+    bench.check_counts()
+    await bench.check_meta()
+    entries = await bench.check_reads()
+    assert entries > 25, "too few kept channels to be a test"
+
+
+@cocotb.test()
+async def packet_errors(dut):
+    """Every packet check of the specification on one link, with ring wrap."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    rng = bench.rng
+    next_slot = 0
+    open_tags = {}
+
+    async def open_slot():
+        nonlocal next_slot
+        tag = (rng.getrandbits(24), rng.getrandbits(12))
+        slot = next_slot
+        next_slot = (next_slot + 1) % SLOTS
+        await bench.broadcast(slot, *tag, flag=rng.randrange(4))
+        open_tags[slot] = tag
+        return slot, tag
+
+    async def release(count):
+        for _ in range(count):
+            await bench.release()
+            await bench.idle(2)
+
+    def samples():
+        return noise_samples(rng, rng.sample(range(CHANNELS), 3))
+
+    # crc error, length field, good packet
+    slots = [await open_slot() for _ in range(3)]
+    await bench.idle(4)
+    await bench.send(packet(*slots[0][1], samples(), bad_crc=True))
+    await bench.send(packet(*slots[1][1], samples(), length=74))
+    await bench.send(packet(*slots[2][1], samples()))
+    await bench.idle(10)
+
+    # truncated packet followed at once by a good one, then an early trailer
+    slots = [await open_slot() for _ in range(3)]
+    await bench.idle(4)
+    cut = packet(*slots[0][1], samples())[:40]
+    await bench.send(cut + packet(*slots[1][1], samples()))
+    early = packet(*slots[2][1], samples())
+    await bench.send(early[:30] + early[-1:])
+    await bench.idle(10)
+    await release(6)
+
+    # a younger match closes the older open slots as missing, across the ring wrap
+    slots = [await open_slot() for _ in range(5)]
+    await bench.idle(4)
+    await bench.send(packet(*slots[3][1], samples(), length=70))
+    await bench.idle(10)
+    await bench.send(packet(*slots[4][1], samples()))
+    await bench.idle(12)
+    await release(5)
+
+    # stray words, a long packet, header and bunch mismatches
+    slots = [await open_slot() for _ in range(2)]
+    await bench.idle(4)
+    await bench.send([0x1234, 0x00DA0000])
+    await bench.send(packet(*slots[0][1], samples()) + [0x55, 0x66])
+    wrong_bunch = (slots[1][1][0], slots[1][1][1] ^ 1)
+    await bench.send(packet(*wrong_bunch, samples()))
+    await bench.send(packet((slots[1][1][0] + 1) & 0xFFFFFF, slots[1][1][1], samples()))
+    await bench.send(packet(*slots[1][1], samples()))
+    await bench.idle(10)
+    await release(2)
+
+    # two open slots with one tag, the older one fills
+    first = await open_slot()
+    await bench.broadcast(next_slot, *first[1], flag=1)
+    next_slot = (next_slot + 1) % SLOTS
+    await bench.idle(4)
+    await bench.send(packet(*first[1], samples()))
+    await bench.send(packet(*first[1], samples(), bad_crc=True))
+    await bench.idle(10)
+    await release(2)
+
+    # timeout of an open slot and of the slot being filled
+    slots = [await open_slot() for _ in range(3)]
+    await bench.idle(4)
+    await bench.timeout(slots[0][0])
+    await bench.idle(3)
+    words = packet(*slots[1][1], samples())
+    await bench.send(words[:40])
+    await bench.timeout(slots[1][0])
+    await bench.send(words[40:])
+    await bench.idle(3)
+    await bench.timeout(slots[1][0])
+    await bench.send(packet(*slots[0][1], samples()))
+    await bench.send(packet(*slots[2][1], samples()))
+    await bench.idle(12)
+
+    bench.check_closes()
+    bench.check_counts()
+    statuses = Counter(c[1] for c in bench.ref.closes)
+    assert all(statuses[s] for s in (OK, MISSING, TIMEOUT, ERROR)), statuses
+    await bench.check_meta()
+    await bench.check_reads()
+
+
+@cocotb.test()
+async def resync_drops_everything(dut):
+    """Resync mid-packet: nothing closes, old packets miss, the ring starts at 0."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    rng = bench.rng
+    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(4)]
+    for slot, tag in enumerate(tags):
+        await bench.broadcast(slot, *tag, flag=0)
+    await bench.idle(4)
+    await bench.send(packet(*tags[0], noise_samples(rng, [1])))
+    await bench.idle(10)
+    await bench.release()
+    old = packet(*tags[1], noise_samples(rng, [2]))
+    await bench.send(old[:20])
+    await bench.resync()
+    await bench.send(old[20:])
+    await bench.idle(10)
+    closes_before = len(bench.closes)
+    assert closes_before == 1
+
+    # the new sequence starts at slot 0, and old packets match nothing
+    new_tags = [(k, rng.getrandbits(12)) for k in range(3)]
+    for slot, tag in enumerate(new_tags):
+        await bench.broadcast(slot, *tag, flag=1)
+    await bench.idle(4)
+    await bench.send(packet(*tags[2], noise_samples(rng, [3])))
+    await bench.send(packet(*new_tags[1], noise_samples(rng, [4, 5])))
+    await bench.idle(12)
+    assert [c[1:3] for c in bench.closes[closes_before:]] == [(0, MISSING), (1, OK)]
+
+    # a header before the resync drops its packet even if the tag is opened again
+    late = packet(*new_tags[2], noise_samples(rng, [6]))
+    await bench.send(late[:1])
+    await bench.resync()
+    await bench.broadcast(0, *new_tags[2], flag=2)
+    await bench.idle(2)
+    await bench.send(late[1:])
+    await bench.idle(12)
+    assert len(bench.closes) == closes_before + 2
+
+    # a slot broadcast two cycles after word 1 is still matched
+    tag = (7, rng.getrandbits(12))
+    words = packet(*tag, noise_samples(rng, [7]))
+    await bench.send(words[:1])
+    for w in words[1:3]:
+        await bench.step(word=w)
+    flags = [1] * 32
+    await bench.step(word=words[3], bcast=bcast_value(1, *tag, flags, 2, 140, 110))
+    bench.ref.broadcast(1, *tag, 1, 2, 140, 110, bench.force_mask)
+    for w in words[1:4]:
+        bench.ref.word(w)
+    await bench.send(words[4:])
+    await bench.idle(12)
+    assert bench.closes[-1][1:3] == (1, OK)
+
+    bench.check_closes()
+    bench.check_counts()
+    assert bench.events["header_mismatch"] == 1
+    await bench.check_meta()
+    await bench.check_reads()
+
+
+@cocotb.test()
+async def resync_in_flight(dut):
+    """Resync with a tag in the pipeline, and with closes still queued."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    rng = bench.rng
+
+    async def resync_at(words, offset):
+        # word 1 on the port, then resync offset cycles later
+        await bench.send(words[:1])
+        for w in words[1:1 + offset]:
+            await bench.step(word=w)
+        await bench.step(word=words[1 + offset], resync=True)
+        bench.ref.resync()
+        for w in words[1:2 + offset]:
+            bench.ref.word(w)
+        await bench.send(words[2 + offset:])
+        await bench.idle(12)
+
+    tag = (rng.getrandbits(24), rng.getrandbits(12))
+    await bench.broadcast(0, *tag, flag=0)
+    await bench.idle(4)
+    await resync_at(packet(*tag, noise_samples(rng, [1])), 2)
+    assert not bench.closes
+    assert bench.events["header_mismatch"] == 0
+
+    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(4)]
+    for slot, tag in enumerate(tags):
+        await bench.broadcast(slot, *tag, flag=0)
+    await bench.idle(4)
+    await resync_at(packet(*tags[3], noise_samples(rng, [1])), 5)
+    assert not bench.closes, "a close queued at the resync came out"
+
+    # a broadcast in the resync cycle belongs to the old sequence and is dropped
+    stale = (rng.getrandbits(24), rng.getrandbits(12))
+    await bench.step(bcast=bcast_value(0, *stale, [0] * 32, 2, 140, 110), resync=True)
+    bench.ref.resync()
+    await bench.broadcast(0, *tags[0], flag=0)
+    await bench.idle(4)
+    await bench.send(packet(*stale, noise_samples(rng, [2])))
+    await bench.send(packet(*tags[0], noise_samples(rng, [2])))
+    await bench.idle(12)
+    bench.check_closes()
+    bench.check_counts()
+    assert len(bench.closes) == 1
+    assert bench.events["header_mismatch"] == 1
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset in the middle of a packet and a burst of closes, used at once after."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    rng = bench.rng
+    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(4)]
+    for slot, tag in enumerate(tags):
+        await bench.broadcast(slot, *tag, flag=0)
+    await bench.idle(4)
+    words = packet(*tags[3], noise_samples(rng, [1]))
+    await bench.send(words[:3])
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await bench.idle(3)
+    dut.rst_n.value = 1
+    bench.ref = RinRef()
+    bench.closes = []
+    bench.events = Counter()
+
+    # the first cycle out of reset takes a broadcast, the rest of the old packet is stray
+    await bench.broadcast(0, *tags[0], flag=0)
+    await bench.send(words[3:])
+    await bench.send(packet(*tags[0], noise_samples(rng, [2])))
+    await bench.idle(12)
+    bench.check_closes()
+    bench.check_counts()
+    assert [c[1:3] for c in bench.closes] == [(0, OK)]
+    assert bench.events["stray_word"] == len(words) - 3
+    await bench.check_meta()
+    await bench.check_reads()
+
+
+@cocotb.test()
+async def reads_during_writes(dut):
+    """Builder reads on every cycle while packets stream in back to back."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    rng = bench.rng
+    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(SLOTS)]
+    for slot in range(4):
+        await bench.broadcast(slot, *tags[slot], flag=1, mode=0)
+    await bench.idle(4)
+    for slot in range(4):
+        await bench.send(packet(*tags[slot], noise_samples(rng)))
+    await bench.idle(10)
+    done = dict(bench.ref.entries)
+    for slot in range(4, SLOTS):
+        await bench.broadcast(slot, *tags[slot], flag=1, mode=0)
+    words = []
+    for slot in range(4, SLOTS):
+        words += packet(*tags[slot], noise_samples(rng))
+    keys = sorted(done)
+    bench.reads.extend(rng.choice(keys) for _ in range(len(words)))
+    await bench.send(words)
+    while bench.reads or bench.granted:
+        await bench.step()
+    await bench.idle(10)
+    assert bench.refused >= 4 * CHANNELS, f"only {bench.refused} reads refused"
+    for slot, entry, data, double in bench.read_data:
+        assert not double
+        assert data == done[(slot, entry)], f"entry {(slot, entry)} corrupted by a write"
+    bench.check_closes()
+    await bench.check_reads()
+
+
+@cocotb.test()
+async def inject_errors(dut):
+    """Injected single and double errors are corrected or flagged and counted."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    rng = bench.rng
+    cases = [(LINK, 17, 17), (LINK, 3, 90), (LINK, 108, 108), (LINK + 1, 5, 5)]
+    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in cases]
+    for slot, tag in enumerate(tags):
+        await bench.broadcast(slot, *tag, flag=0, mode=0)
+    await bench.idle(4)
+    for slot, (tag, (link, bit_a, bit_b)) in enumerate(zip(tags, cases)):
+        bench.inject = inject_value(INJECT_DERAND, link, bit_a, bit_b)
+        done = bench.inject_done
+        await bench.send(packet(*tag, noise_samples(rng)))
+        assert bench.inject_done == done + int(link == LINK), "inject done not pulsed once"
+        bench.inject = 0
+        await bench.idle(10)
+
+    bench.read_data = []
+    bench.reads.extend((slot, 0) for slot in range(len(cases)))
+    while bench.reads or bench.granted:
+        await bench.step()
+    for (slot, entry, data, double), (link, bit_a, bit_b) in zip(bench.read_data, cases):
+        expected = bench.ref.entries[(slot, entry)]
+        if bit_a == bit_b or link != LINK:
+            assert (data, double) == (expected, 0), f"slot {slot} not corrected"
+        else:
+            flipped = expected ^ (1 << bit_a) ^ (1 << bit_b)
+            assert double == 1, "double error not flagged"
+            assert data == flipped, "double error data not sent as read"
+    assert bench.events["derand_single"] == 2
+    assert bench.events["derand_double"] == 1
+    del bench.ref.entries[(1, 0)]
+    await bench.check_reads()
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Packets, errors, broadcasts, releases, timeouts, resyncs and reads at random."""
+    bench = Bench(dut, random.getrandbits(32))
+    bench.deferred = []
+    await bench.start()
+    rng = bench.rng
+    bench.force_mask = rng.getrandbits(CHANNELS) & rng.getrandbits(CHANNELS)
+
+    head = count = 0
+    event = 0
+    pending = deque()
+    words = deque()
+    quiet_since = 0
+    closes_seen = 0
+    closed = set()
+    ok_entries = {}
+    reads_out = Counter()
+    read_expected = deque()
+    packets = 0
+    resyncs = 0
+
+    def new_packet():
+        kind = rng.choices(["good", "crc", "length", "cut", "early", "long", "wrong", "drop",
+                            "stray"], [60, 4, 3, 3, 3, 3, 3, 4, 3])[0]
+        if kind == "stray":
+            return [(rng.getrandbits(24), False) for _ in range(rng.randrange(1, 4))]
+        if not pending:
+            return []
+        tag = pending.popleft()
+        if kind == "drop":
+            return []
+        if kind == "wrong":
+            tag = ((tag[0] + 1) & 0xFFFFFF, tag[1])
+        hot = rng.sample(range(CHANNELS), rng.randrange(0, 5))
+        w = packet(*tag, noise_samples(rng, hot), length=74 if kind == "length" else 75,
+                   bad_crc=kind == "crc")
+        if kind == "cut":
+            w = w[:rng.randrange(1, 77)]
+        if kind == "early":
+            w = w[:rng.randrange(2, 76)] + w[-1:]
+        # the header, word 1 and the last word can close a slot
+        risky = [True, True] + [False] * max(0, len(w) - 3) + [True]
+        if kind == "long":
+            w = w + [rng.getrandbits(16)]
+            risky.append(False)
+        return list(zip(w, risky[-len(w):] if len(w) < 3 else risky))
+
+    while packets < 260 or words or bench.deferred:
+        word = bcast = timeout = None
+        release = resync = False
+        if not words and packets < 260 and rng.random() < 0.2:
+            words.extend(new_packet())
+            packets += 1
+        if words and rng.random() < 0.9:
+            word, risky = words.popleft()
+            # a resync right after a close would drop it from the queue
+            if risky:
+                quiet_since = bench.cycle
+        roll = rng.random()
+        if roll < 0.03:
+            if count < SLOTS and len(pending) < 12:
+                slot = (head + count) % SLOTS
+                tag = (event, rng.getrandbits(12))
+                event = (event + 1) & 0xFFFFFF
+                flag, mode = rng.randrange(4), rng.choice([0, 1, 2, 2, 3])
+                flags = [rng.randrange(4) for _ in range(32)]
+                flags[LINK] = flag
+                bcast = bcast_value(slot, *tag, flags, mode, 140, 110)
+                args = (slot, *tag, flag, mode, 140, 110, bench.force_mask)
+                bench.later(bench.cycle, 2, lambda a=args: bench.ref.broadcast(*a))
+                closed.discard(slot)
+                count += 1
+                pending.append(tag)
+                if rng.random() < 0.1:
+                    # an empty event, which has a packet but no slot
+                    pending.append((event, rng.getrandbits(12)))
+                    event = (event + 1) & 0xFFFFFF
+        elif roll < 0.06:
+            if count and head in closed and not reads_out[head]:
+                release = True
+                closed.discard(head)
+                for key in [k for k in ok_entries if k[0] == head]:
+                    del ok_entries[key]
+                head = (head + 1) % SLOTS
+                count -= 1
+        elif roll < 0.0615:
+            if count:
+                timeout = (head + rng.randrange(count)) % SLOTS
+                quiet_since = bench.cycle
+        elif roll < 0.062:
+            if bench.cycle - quiet_since > 12:
+                resync = True
+                resyncs += 1
+                head = count = 0
+                closed.clear()
+                event = 0
+        if ok_entries and not bench.reads and rng.random() < 0.3:
+            key = rng.choice(sorted(ok_entries))
+            bench.reads.append(key)
+            read_expected.append(ok_entries[key])
+            reads_out[key[0]] += 1
+
+        await bench.step(word=word, bcast=bcast, timeout=timeout, release=release,
+                         resync=resync)
+
+        for close in bench.closes[closes_seen:]:
+            slot, status = close[1], close[2]
+            closed.add(slot)
+            for key in [k for k in ok_entries if k[0] == slot]:
+                del ok_entries[key]
+            if status == OK:
+                ok_entries.update({k: v for k, v in bench.ref.entries.items() if k[0] == slot})
+        closes_seen = len(bench.closes)
+        for slot, entry, data, double in bench.read_data:
+            reads_out[slot] -= 1
+            assert not double
+            assert data == read_expected.popleft(), f"read {(slot, entry)}"
+        bench.read_data = []
+        if resync:
+            ok_entries.clear()
+
+    await bench.idle(12)
+    got = Counter(c[1:] for c in bench.closes)
+    expected = Counter(bench.ref.closes)
+    assert got == expected, f"closes differ: extra {got - expected}, missing {expected - got}"
+    bench.check_counts()
+    statuses = Counter(c[1] for c in bench.ref.closes)
+    dut._log.info("closes by status %s, events %s, reads refused %d, resyncs %d",
+                  dict(statuses), dict(bench.events), bench.refused, resyncs)
+    assert all(statuses[s] > 2 for s in (OK, MISSING, TIMEOUT, ERROR)), statuses
+    assert resyncs and bench.events["header_mismatch"] > 5 and bench.events["stray_word"] > 5

@@ -1,0 +1,41 @@
+import os
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parents[1]
+PYTHONPATH = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model"))
+
+# every unit's bound checkers run at the top level
+CHECKERS = sorted(str(path.relative_to(DV.parent)) for path in (DV / "bind").glob("*.f"))
+TOP = ["dv/tb/gt_trigger_tb.f"] + CHECKERS
+
+TESTS = [
+    dict(name="trigger_model", toplevel="gt_model_tb", filelists=["dv/tb/gt_model_tb.f"],
+         module="test_model", env=dict(PYTHONPATH=PYTHONPATH), timeout=300),
+]
+TESTS += [
+    dict(name="trigger_top", toplevel="gt_trigger_tb", filelists=TOP, module="test_top",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3]),
+]
+TESTS += [
+    dict(name="trigger_lock", toplevel="gt_trigger_tb", filelists=TOP, module="test_lock",
+         env=dict(PYTHONPATH=PYTHONPATH)),
+]
+TESTS += [
+    dict(name="trigger_config", toplevel="gt_trigger_tb", filelists=TOP, module="test_config",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
+]
+TESTS += [
+    dict(name="trigger_timing", toplevel="gt_trigger_tb", filelists=TOP, module="test_timing",
+         env=dict(PYTHONPATH=PYTHONPATH)),
+]
+TESTS += [
+    dict(name="trigger_reset", toplevel="gt_trigger_tb", filelists=TOP, module="test_reset",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2], two_state="gt_top"),
+]
+TESTS += [
+    dict(name="trigger_hist", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist",
+         env=dict(PYTHONPATH=PYTHONPATH)),
+    dict(name="trigger_hist_two_state", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[2], two_state="gt_top"),
+]

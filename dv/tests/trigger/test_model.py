@@ -1,0 +1,220 @@
+import random
+
+import cocotb
+import numpy as np
+from scipy.signal import lfilter
+
+from gt_model.config import Segment, TriggerConfig
+from gt_model.crc import crc16, crc16_bitwise, crc16_words
+from gt_model.frames import OutputFrame, link_frame, pack_output_frame, unpack_output_frame
+from gt_model.lrx import LinkReceiver
+from gt_model.timing import BC0, RESYNC, Timing
+from gt_model.tpg import PrimitiveGenerator, compress
+
+NUM_SLOTS = 160
+
+
+def crc16_bits(words, width):
+    crc = 0xFFFF
+    for word in words:
+        crc = crc16_bitwise(crc, word, width)
+    return crc
+
+
+def run_slots(config, samples):
+    """samples[n][slot]; returns filtered and peaks per crossing from the model."""
+    generator = PrimitiveGenerator()
+    filtered, peaks = [], []
+    for crossing in samples:
+        result = generator.step(list(crossing), [False] * 32, config)
+        filtered.append(result.filtered)
+        peaks.append(result.peaks)
+    return np.array(filtered), np.array(peaks)
+
+
+def reference_filter(taps, five_tap, shift, x):
+    taps = list(taps)
+    if five_tap:
+        taps[5] = 0
+    y = lfilter(np.array(taps, dtype=float), [1.0], x.astype(float), axis=0)
+    y = np.rint(y).astype(np.int64)
+    return np.clip(y >> shift, 0, 65535)
+
+
+def reference_peaks(f):
+    previous = np.vstack([np.zeros((1, f.shape[1]), dtype=np.int64), f[:-1]])
+    before = np.vstack([np.zeros((2, f.shape[1]), dtype=np.int64), f[:-2]])
+    return np.where((previous > before) & (previous >= f), previous, 0)
+
+
+@cocotb.test()
+async def crc16_check_value(dut):
+    assert crc16(b"123456789") == 0x29B1
+    assert crc16_bits(b"123456789", 8) == 0x29B1
+    rng = random.Random(11)
+    for _ in range(300):
+        words = [rng.getrandbits(32) for _ in range(rng.randint(1, 9))]
+        assert crc16_words(words) == crc16_bits(words, 32), words
+
+
+@cocotb.test()
+async def fir_matches_lfilter(dut):
+    rng = np.random.default_rng(12)
+    crossings = 120
+    cases = [((1, 0, 0, 0, 0, 0), False, 0)]
+    cases += [((-512, 511, -1, 0, 3, -7), False, 0), ((5, 20, 50, 20, 5, -300), True, 2)]
+    for _ in range(12):
+        taps = tuple(int(t) for t in rng.integers(-512, 512, 6))
+        cases.append((taps, bool(rng.integers(0, 2)), int(rng.integers(0, 16))))
+    for taps, five_tap, shift in cases:
+        config = TriggerConfig(taps=taps, five_tap=five_tap, shift=shift)
+        x = rng.integers(0, 1 << 14, (crossings, NUM_SLOTS))
+        x[rng.random((crossings, NUM_SLOTS)) < 0.5] = 0
+        filtered, peaks = run_slots(config, x)
+        expected = reference_filter(taps, five_tap, shift, x)
+        assert np.array_equal(filtered, expected), f"FIR taps {taps} five {five_tap} shift {shift}"
+        assert np.array_equal(peaks, reference_peaks(expected)), f"peaks taps {taps}"
+        if five_tap:
+            six = reference_filter(taps, False, shift, x)
+            assert taps[5] == 0 or not np.array_equal(six, expected), "five-tap mode not exercised"
+
+
+@cocotb.test()
+async def peak_reports_previous_crossing(dut):
+    config = TriggerConfig()
+    x = np.zeros((10, NUM_SLOTS), dtype=np.int64)
+    x[4, 7] = 900
+    x[4, 8] = 300
+    x[5, 8] = 700
+    _, peaks = run_slots(config, x)
+    assert peaks[5, 7] == 900 and peaks[:, 7].sum() == 900
+    assert peaks[6, 8] == 700 and peaks[:, 8].sum() == 700
+    plateau = np.zeros((8, NUM_SLOTS), dtype=np.int64)
+    plateau[2:4, 3] = 500
+    _, peaks = run_slots(config, plateau)
+    assert peaks[3, 3] == 500 and peaks[:, 3].sum() == 500, "equal neighbours report the first"
+
+
+@cocotb.test()
+async def compression_table(dut):
+    reset = TriggerConfig().segments
+    for et in range(0, 65536, 7):
+        assert compress(et, reset) == et >> 8
+    segments = [Segment(0xFFFF, 0, 0)] * 16
+    assert compress(100, segments) == 0
+    segments = [Segment(1000, 10, 256)] + [Segment(0xFFFF, 0, 0)] * 14 + [Segment(5000, 200, 64)]
+    assert compress(1200, segments) == 10 + 200
+    assert compress(4999, segments) == 255, "clamped at 255"
+    assert compress(5100, segments) == 200 + 25, "largest qualifying index wins"
+    assert compress(65535, segments) == 255
+    assert compress(999, segments) == 0
+
+
+@cocotb.test()
+async def fine_grain_ratio(dut):
+    config = TriggerConfig(fg_min=100)
+    generator = PrimitiveGenerator()
+    narrow = [0] * NUM_SLOTS
+    narrow[0], narrow[1] = 600, 400
+    wide = [0] * NUM_SLOTS
+    wide[5:10] = [200, 200, 200, 200, 200]
+    idle = [0] * NUM_SLOTS
+    results = [generator.step(sample, [False] * 32, config) for sample in (narrow, idle, wide, idle)]
+    assert results[1].et[0] == 1000 and not results[1].fine_grain[0]
+    assert results[3].et[1] == 1000 and results[3].fine_grain[1]
+    assert results[1].cet[0] == 1000 >> 8
+    assert not any(results[0].fine_grain + results[2].fine_grain)
+
+
+@cocotb.test()
+async def output_frame_packing(dut):
+    rng = random.Random(13)
+    for _ in range(50):
+        frame = OutputFrame(
+            bunch=rng.getrandbits(12),
+            bc0_tag=rng.random() < 0.5,
+            cet=[rng.getrandbits(8) for _ in range(32)],
+            fine_grain=[rng.random() < 0.5 for _ in range(32)],
+            tower_error=[rng.random() < 0.5 for _ in range(32)],
+            quadrant=[rng.getrandbits(19) for _ in range(4)],
+            total=rng.getrandbits(21),
+            above_min=rng.random() < 0.5,
+            above_max=rng.random() < 0.5,
+            in_window=rng.random() < 0.5,
+        )
+        lanes = pack_output_frame(frame)
+        for lane in lanes:
+            stream = lane[:7]
+            crc = crc16_bits(stream, 32)
+            crc = crc16_bitwise(crc, lane[7] >> 16, 16)
+            assert crc == lane[7] & 0xFFFF
+        fields = unpack_output_frame(lanes)
+        assert fields["cet"] == frame.cet and fields["total"] == frame.total
+        assert fields["quadrant"] == frame.quadrant and fields["bunch"] == frame.bunch
+        assert fields["tower_error"] == [int(e) for e in frame.tower_error]
+        assert fields["fine_grain"] == [int(f) for f in frame.fine_grain]
+
+
+def feed(receiver, frames, unlock_count=4, drop=None):
+    records = []
+    cycle = 0
+    for index, words in enumerate(frames):
+        for offset, word in enumerate(words):
+            cycle += 1
+            if drop == (index, offset):
+                continue
+            record = receiver.word(cycle, word, unlock_count)
+            if record is not None:
+                records.append((index, record))
+    return records
+
+
+@cocotb.test()
+async def link_lock_and_slip(dut):
+    frames = [link_frame(b, [b, 1, 2, 3, 4]) for b in range(20)]
+    assert crc16_bits(frames[0][:7], 32) == frames[0][7]
+    receiver = LinkReceiver()
+    records = feed(receiver, frames[:6])
+    assert [i for i, _ in records] == [2, 3, 4, 5], "lock on the third good frame"
+    assert all(not r.error and r.bunch == i for i, r in records)
+
+    receiver = LinkReceiver()
+    records = feed(receiver, frames, unlock_count=15, drop=(8, 3))
+    good = [i for i, r in records if not r.error]
+    bad = [i for i, r in records if r.error]
+    assert receiver.locked and receiver.lock_losses == 0
+    assert bad == [9, 10, 11], bad
+    assert good == list(range(2, 8)) + list(range(11, 20)), good
+    assert 8 not in good + bad, "the slipped frame gives no record" 
+
+    receiver = LinkReceiver()
+    corrupt = [list(f) for f in frames]
+    corrupt[7][3] ^= 0x10
+    records = feed(receiver, corrupt, unlock_count=15)
+    assert [i for i, r in records if r.error] == [7] and receiver.bad_frames == 1
+
+    receiver = LinkReceiver()
+    corrupt = [list(f) for f in frames]
+    for index in (6, 7):
+        corrupt[index][7] ^= 1
+    records = feed(receiver, corrupt, unlock_count=2)
+    flags = {i: (r.error, r.unlocked) for i, r in records}
+    assert flags[6] == (True, False) and flags[7] == (True, True)
+    assert 8 not in flags and 9 not in flags and flags[10] == (False, False)
+
+
+@cocotb.test()
+async def timing_bc0_checks(dut):
+    timing = Timing()
+    cycle = 0
+    for crossing in range(3 * 64 + 5):
+        commands = BC0 if crossing % 64 == 0 and crossing != 64 else 0
+        timing.step(cycle, True, commands, 64)
+        for _ in range(7):
+            cycle += 1
+            timing.step(cycle, False, 0, 64)
+        cycle += 1
+    causes = [cause for _, cause in timing.oos_log]
+    assert causes == ["BC0_MISSING"], causes
+    timing.step(cycle + 3, True, RESYNC, 64)
+    assert not timing.out_of_sync and timing.phase == 0

@@ -1,0 +1,268 @@
+import os
+from collections import defaultdict
+from pathlib import Path
+
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+from gt_model.frames import unpack_output_frame
+from gt_model.regs import REGS
+from gt_model.trigger import HALO_PORTS, ApbAccess, Stimulus, TriggerModel
+
+NUM_LINKS = 32
+STIM_DIR = "stim"
+BURST_WORDS = 8
+
+
+def bursts(words):
+    """Split {cycle: word} into bursts of at most 8 cycles."""
+    result = []
+    cycles = sorted(words)
+    index = 0
+    while index < len(cycles):
+        start = cycles[index]
+        valid = 0
+        data = [0] * BURST_WORDS
+        count = 0
+        while index < len(cycles) and cycles[index] < start + BURST_WORDS:
+            offset = cycles[index] - start
+            valid |= 1 << offset
+            data[offset] = words[cycles[index]]
+            count = offset + 1
+            index += 1
+        result.append((start, count, valid, data))
+    return result
+
+
+def write_stimulus(stimulus, folder=STIM_DIR):
+    path = Path(folder)
+    path.mkdir(exist_ok=True)
+    for link in range(NUM_LINKS):
+        lines = []
+        for start, count, valid, data in bursts(stimulus.link_words[link]):
+            lines.append(f"{start:08x}{count:01x}{valid:02x}" + "".join(f"{w:08x}" for w in data))
+        (path / f"tl{link}.hex").write_text("\n".join(lines) + "\n")
+    lines = [f"{cycle:08x}{command:01x}" for cycle, command in sorted(stimulus.strobes.items())]
+    (path / "timing.hex").write_text("\n".join(lines) + "\n")
+
+
+class TriggerEnv:
+    """Drives reset and the register bus of gt_trigger_tb and reads its logs."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.clk = dut.clk
+        self.apb_log = []
+        self.resets = []
+        self.start = None
+        self.log = dut._log
+
+    async def now(self):
+        await FallingEdge(self.clk)
+        return int(self.dut.cycle.value)
+
+    async def until(self, cycle):
+        current = await self.now()
+        if cycle > current:
+            await ClockCycles(self.clk, cycle - current)
+            current = await self.now()
+        return current
+
+    async def reset(self, length=6, assert_cycle=None):
+        cycle = await self.now() if assert_cycle is None else await self.until(assert_cycle)
+        self.dut.rst_n.value = 0
+        if self.start is None:
+            self.start = cycle
+        release = await self.until(cycle + length)
+        self.dut.rst_n.value = 1
+        self.resets.append((cycle, release))
+        return cycle, release
+
+    async def access(self, write, address, data=0, strobe=0xF, setup_cycle=None, immediate=False):
+        """One APB transfer. With immediate, the setup phase starts at the falling edge the caller is at."""
+        dut = self.dut
+        if immediate:
+            pass
+        elif setup_cycle is None:
+            await FallingEdge(self.clk)
+        else:
+            await self.until(setup_cycle)
+        setup = int(dut.cycle.value)
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = int(write)
+        dut.paddr.value = address
+        dut.pwdata.value = data if write else 0
+        dut.pstrb.value = strobe if write else 0
+        await FallingEdge(self.clk)
+        dut.penable.value = 1
+        waits = 0
+        while True:
+            await ReadOnly()
+            if str(dut.pready.value) == "1":
+                break
+            waits += 1
+            if waits > 64:
+                raise AssertionError(f"APB access to {address:#06x} never completed")
+            await FallingEdge(self.clk)
+        cycle = int(dut.cycle.value)
+        read_data = None if write else int(dut.prdata.value)
+        error = str(dut.pslverr.value) == "1"
+        await FallingEdge(self.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        record = ApbAccess(cycle, write, address, data, strobe, read_data, error)
+        record.waits = waits
+        record.setup = setup
+        self.apb_log.append(record)
+        return record
+
+    async def write(self, address, data, strobe=0xF):
+        record = await self.access(True, address, data, strobe)
+        assert not record.error, f"write to {address:#06x} answered with pslverr"
+        return record
+
+    async def write_all(self, writes):
+        for address, data in writes:
+            await self.write(address, data)
+
+    async def read(self, address, check=True):
+        record = await self.access(False, address)
+        record.check = check
+        return record
+
+    async def read_reg(self, name, index=0, check=True):
+        return (await self.read(REGS.address(name, index), check)).read_data
+
+    async def load(self, stimulus):
+        write_stimulus(stimulus)
+        await FallingEdge(self.clk)
+        self.dut.stim_load.value = 1
+        await FallingEdge(self.clk)
+        self.dut.stim_load.value = 0
+
+    async def flush(self):
+        await FallingEdge(self.clk)
+        self.dut.log_flush.value = 1 - int(self.dut.log_flush.value)
+        await Timer(1, unit="ps")
+
+    def stimulus(self, end):
+        return Stimulus(self.start, end, resets=self.resets, apb=self.apb_log)
+
+    def lanes(self):
+        observed = {}
+        for line in Path("tt_lanes.txt").read_text().splitlines():
+            cycle, valid, lane0, lane1 = line.split()
+            observed[int(cycle)] = (valid, lane0, lane1)
+        return observed
+
+    def halos(self):
+        observed = []
+        for line in Path("halo_out.txt").read_text().splitlines():
+            parts = line.split()
+            ports = {}
+            for name, text in zip(HALO_PORTS, parts[2:]):
+                stamp, edge = text.split(":")
+                ports[name] = (int(stamp, 16), int(edge, 16))
+            observed.append((int(parts[0]), parts[1], ports))
+        return observed
+
+    def events(self):
+        return Path("tb_events.txt").read_text().splitlines()
+
+
+def describe(expected_lanes, observed_lanes):
+    want = unpack_output_frame(expected_lanes)
+    got = unpack_output_frame(observed_lanes)
+    fields = []
+    for key in want:
+        if want[key] != got[key]:
+            if isinstance(want[key], list):
+                diff = [i for i, (a, b) in enumerate(zip(want[key], got[key])) if a != b]
+                fields.append(f"{key}[{','.join(map(str, diff[:6]))}] want "
+                              f"{[want[key][i] for i in diff[:6]]} got {[got[key][i] for i in diff[:6]]}")
+            else:
+                fields.append(f"{key} want {want[key]} got {got[key]}")
+    return "; ".join(fields)
+
+
+def score_lanes(model, observed, first, last):
+    """Compare every lane word in cycles first to last. Returns (frames checked, failures)."""
+    expected = {c: e for c, e in model.expected_words().items() if first <= c <= last}
+    failures = []
+    frames = {}
+    for cycle, (lane0, lane1, frame) in expected.items():
+        got = observed.get(cycle)
+        if got is None or got[0] != "11":
+            failures.append(f"cycle {cycle}: no output word {cycle - frame.out_cycle} of capture "
+                            f"{frame.capture} (crossing {frame.xing}), valid {got[0] if got else '00'}")
+            continue
+        if "x" in (got[1] + got[2]).lower():
+            failures.append(f"cycle {cycle}: unknown lane data {got[1]} {got[2]}")
+            continue
+        frames.setdefault(frame.capture, [frame, {}])[1][cycle - frame.out_cycle] = (int(got[1], 16), int(got[2], 16))
+    for cycle in sorted(observed):
+        if first <= cycle <= last and cycle not in expected:
+            failures.append(f"cycle {cycle}: unexpected lane valid {observed[cycle][0]}")
+    checked = 0
+    for frame, words in frames.values():
+        if len(words) != 8:
+            continue
+        checked += 1
+        got = [[words[w][0] for w in range(8)], [words[w][1] for w in range(8)]]
+        if got != frame.lanes:
+            failures.append(f"capture {frame.capture} crossing {frame.xing} bunch {frame.bunch} "
+                            f"(word 0 in cycle {frame.out_cycle}): {describe(frame.lanes, got)}")
+    return checked, failures
+
+
+def score_halos(model, observed, first, last):
+    """Halo out words in crossing order, at one fixed offset from the capture."""
+    expected = [f for f in model.frames if first <= f.capture <= last]
+    words = [w for w in observed if first <= w[0] <= last + 64]
+    failures = []
+    offsets = set()
+    for frame, (cycle, valid, ports) in zip(expected, words):
+        offsets.add(cycle - frame.capture)
+        if valid != "1" * 8:
+            failures.append(f"capture {frame.capture}: halo valid {valid}")
+        for name in HALO_PORTS:
+            want = (frame.bunch, frame.halo[name])
+            if ports[name] != want:
+                failures.append(f"capture {frame.capture} crossing {frame.xing}: halo {name} want "
+                                f"stamp {want[0]} edge {want[1]:x} got stamp {ports[name][0]} edge {ports[name][1]:x}")
+    if len(words) < len(expected):
+        failures.append(f"{len(expected) - len(words)} halo words missing")
+    if len(offsets) > 1:
+        failures.append(f"halo out offset from the capture varies: {sorted(offsets)}")
+    return offsets, failures
+
+
+def report(log, title, failures, limit=12):
+    if failures:
+        log.error("%s: %d failures", title, len(failures))
+        for text in failures[:limit]:
+            log.error("  %s", text)
+    return failures
+
+
+def read_checks(model):
+    failures = []
+    for check in model.reads:
+        access = check.access
+        if not getattr(access, "check", True):
+            continue
+        values = {v for v in check.values if v is not None}
+        if not values:
+            continue
+        if access.read_data not in values:
+            entry = REGS.lookup(access.address & 0x7FFF)
+            name = f"{entry[0].name}[{entry[1]}]" if entry else f"{access.address:#06x}"
+            if access.address & 0x8000:
+                name += " active"
+            failures.append(f"read {name} in cycle {access.cycle}: got {access.read_data:#x}, "
+                            f"model {' or '.join(hex(v) for v in sorted(values))}")
+    return failures
+
+
+def results_folder():
+    return Path(os.getcwd())

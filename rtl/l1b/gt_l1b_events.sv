@@ -1,0 +1,369 @@
+module gt_l1b_events
+  import gt_pkg::*;
+  import gt_l1b_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  gt_timing_t                             tcd_timing,
+    input  gt_throttle_e                           tcd_throttle,
+    // decoded record of the crossing in progress
+    input  gt_l1b_lookup_t                         lbuf_events_lookup,
+    input  logic                                   lbuf_events_lookup_valid,
+    input  logic                                   lbuf_events_lookup_new,
+    // slot ring
+    output logic                                   events_slots_flush,
+    output logic                                   events_slots_alloc,
+    output logic           [     EVENT_W-1:0]      events_slots_event_number,
+    input  logic                                   slots_events_free,
+    input  logic           [      SLOT_W-1:0]      slots_events_slot,
+    output logic                                   events_slots_flags_valid,
+    output logic           [      SLOT_W-1:0]      events_slots_flags_slot,
+    output logic           [  NUM_TOWERS-1:0][1:0] events_slots_flags,
+    // run queue
+    output logic                                   events_runs_flush,
+    output logic                                   events_runs_close,
+    output logic                                   events_runs_append,
+    output logic           [     EVENT_W-1:0]      events_runs_event_number,
+    output logic                                   events_runs_consume,
+    output logic                                   events_runs_consume_own,
+    output logic           [     EVENT_W-1:0]      events_runs_consume_number,
+    input  logic                                   runs_events_valid,
+    input  logic                                   runs_events_flushed,
+    input  logic                                   runs_events_renumbered,
+    input  logic           [     EVENT_W-1:0]      runs_events_first,
+    // descriptors in output order
+    output gt_frag_desc_t                          l1b_evb_desc,
+    output logic                                   l1b_evb_desc_valid,
+    input  logic                                   evb_l1b_desc_pop,
+    // throttle and counters
+    output logic           [L1A_FIFO_PTR_W:0]      l1b_tcd_fifo_count,
+    output logic                                   l1b_tcd_lost,
+    output gt_l1b_events_t                         l1b_csr_events,
+    output logic           [     EVENT_W-1:0]      l1b_csr_next_event
+);
+
+  localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
+  localparam int unsigned PendingCountW = PENDING_PTR_W + 1;
+  localparam int unsigned OwedW = 4;
+  localparam int unsigned DescW = $bits(gt_frag_desc_t);
+
+  typedef logic [OwedW-1:0] owed_t;
+
+  logic unused_inputs;
+
+  // event numbering
+  logic [EVENT_W-1:0] next_event_q;
+  logic lost_q;
+
+  logic l1a;
+  logic flush;
+  logic ecr_apply;
+  logic [EVENT_W-1:0] l1a_number;
+  logic throttle_open;
+  logic l1a_lost;
+  logic l1a_normal;
+  logic l1a_accept;
+
+  // L1A FIFO
+  logic [L1A_FIFO_PTR_W-1:0] write_ptr_q;
+  logic [L1A_FIFO_PTR_W-1:0] commit_ptr_q;
+  logic [L1A_FIFO_PTR_W-1:0] read_ptr_q;
+  logic [FifoCountW-1:0] fifo_count_q;
+  logic head_loaded_q;
+  logic fifo_full;
+  logic fetch;
+  logic fifo_pop;
+
+  // L1As waiting for their record
+  gt_l1b_pending_t [PENDING_DEPTH-1:0] pending_q;
+  logic [PENDING_DEPTH-1:0] pending_seen_q;
+  logic [PENDING_PTR_W-1:0] pending_head_q;
+  logic [PENDING_PTR_W-1:0] pending_tail_q;
+  logic [PENDING_PTR_W-1:0] pending_push_index;
+  logic [PendingCountW-1:0] pending_count_q;
+  gt_l1b_pending_t pending_head;
+  logic pending_full;
+  logic pending_match;
+  logic pending_missed;
+  logic commit;
+
+  gt_l1b_lookup_t commit_lookup;
+  gt_frag_desc_t commit_desc;
+  logic [DescW-1:0] fifo_rdata;
+  gt_frag_desc_t fifo_desc;
+
+  // descriptor selection
+  logic show_flushed;
+  logic show_fifo;
+  logic desc_pop;
+
+  // counter pulses
+  owed_t single_owed_q;
+  owed_t double_owed_q;
+  owed_t stale_owed_q;
+
+  assign unused_inputs = ^{
+    tcd_timing.running,
+    tcd_timing.xing_start,
+    tcd_timing.phase,
+    tcd_timing.bc0,
+    commit_lookup.xing,
+    runs_events_renumbered
+  };
+
+  // classification, resync and ECR first
+  assign l1a = tcd_timing.l1a;
+  assign flush = tcd_timing.resync;
+  assign ecr_apply = tcd_timing.ecr && (flush || !lost_q);
+  assign l1a_number = (flush || ecr_apply) ? '0 : next_event_q;
+
+  assign fifo_full = !flush && (fifo_count_q == FifoCountW'(L1A_FIFO_DEPTH));
+  assign pending_full = !flush && (pending_count_q == PendingCountW'(PENDING_DEPTH));
+  assign throttle_open = flush || (tcd_throttle == THROTTLE_READY)
+      || (tcd_throttle == THROTTLE_WARNING);
+
+  assign l1a_lost = l1a && ((lost_q && !flush) || fifo_full || pending_full);
+  assign l1a_accept = l1a && !l1a_lost;
+  assign l1a_normal = l1a_accept && throttle_open && slots_events_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_event_q <= '0;
+    end else if (l1a || flush || ecr_apply) begin
+      next_event_q <= l1a ? l1a_number + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else if (flush || l1a_lost) begin
+      lost_q <= l1a_lost;
+    end
+  end
+
+  // slot allocation
+  assign events_slots_flush = flush;
+  assign events_slots_alloc = l1a_normal;
+  assign events_slots_event_number = l1a_number;
+
+  // run queue, every L1A in output order
+  assign events_runs_flush = flush;
+  assign events_runs_close = ecr_apply;
+  assign events_runs_append = l1a;
+  assign events_runs_event_number = l1a_number;
+
+  // pending L1As
+  assign pending_push_index = flush ? '0 : pending_tail_q;
+  assign pending_head = pending_q[pending_head_q];
+  assign pending_match = lbuf_events_lookup_valid && (lbuf_events_lookup.xing == pending_head.xing);
+  assign pending_missed = pending_seen_q[pending_head_q] && !pending_match;
+  assign commit = !flush && (pending_count_q != '0) && (pending_match || pending_missed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else if (flush) begin
+      pending_head_q  <= '0;
+      pending_tail_q  <= PENDING_PTR_W'(l1a_accept);
+      pending_count_q <= PendingCountW'(l1a_accept);
+    end else begin
+      if (commit) begin
+        pending_head_q <= pending_head_q + 1'b1;
+      end
+      if (l1a_accept) begin
+        pending_tail_q <= pending_tail_q + 1'b1;
+      end
+      if (commit || l1a_accept) begin
+        pending_count_q <= pending_count_q + PendingCountW'(l1a_accept) - PendingCountW'(commit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_seen_q <= '0;
+    end else begin
+      for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
+        if (l1a_accept && (pending_push_index == PENDING_PTR_W'(entry))) begin
+          pending_seen_q[entry] <= 1'b0;
+        end else if (lbuf_events_lookup_new) begin
+          pending_seen_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1a_accept) begin
+      pending_q[pending_push_index] <= '{
+          xing: tcd_timing.xing,
+          event_type: l1a_normal ? EVENT_NORMAL : EVENT_EMPTY,
+          event_number: l1a_number,
+          bunch: tcd_timing.bunch,
+          orbit: tcd_timing.orbit,
+          slot: l1a_normal ? slots_events_slot : '0
+      };
+    end
+  end
+
+  // A record whose crossing was never read (the crossing was cut short) is
+  // committed with both parts stale rather than waiting forever.
+  always_comb begin
+    commit_lookup = lbuf_events_lookup;
+    if (!pending_match) begin
+      commit_lookup = '0;
+      commit_lookup.prim_status.stale = 1'b1;
+      commit_lookup.flag_status.stale = 1'b1;
+      commit_lookup.record.prim_bad = 1'b1;
+      commit_lookup.record.flag_bad = 1'b1;
+      commit_lookup.record.flag = {NUM_TOWERS{FLAG_FORCED}};
+    end
+  end
+
+  always_comb begin
+    commit_desc              = '0;
+    commit_desc.event_type   = pending_head.event_type;
+    commit_desc.event_number = pending_head.event_number;
+    commit_desc.bunch        = pending_head.bunch;
+    commit_desc.orbit        = pending_head.orbit;
+    commit_desc.slot         = pending_head.slot;
+    commit_desc.record       = commit_lookup.record;
+  end
+
+  assign events_slots_flags_valid = commit && (pending_head.event_type == EVENT_NORMAL);
+  assign events_slots_flags_slot = pending_head.slot;
+  assign events_slots_flags = commit_lookup.record.flag;
+
+  // FIFO records, written in L1A order and read at the head
+  assign fetch = !flush && !commit && !head_loaded_q && (fifo_count_q > FifoCountW'(pending_count_q));
+
+  gt_ram_sp #(
+      .WIDTH      (DescW),
+      .DEPTH      (L1A_FIFO_DEPTH),
+      .MACRO_DEPTH(FIFO_MACRO_DEPTH),
+      .MACRO_WIDTH(FIFO_MACRO_WIDTH)
+  ) u_fifo_ram (
+      .clk  (clk),
+      .ce   (commit || fetch),
+      .we   (commit),
+      .addr (commit ? commit_ptr_q : read_ptr_q),
+      .wdata(commit_desc),
+      .rdata(fifo_rdata)
+  );
+
+  assign fifo_desc = gt_frag_desc_t'(fifo_rdata);
+
+  // next fragment in output order
+  assign show_flushed = runs_events_flushed || flush;
+  assign show_fifo = !show_flushed && (fifo_count_q != '0);
+
+  always_comb begin
+    l1b_evb_desc = '0;
+    l1b_evb_desc_valid = runs_events_valid && (!show_fifo || head_loaded_q);
+    if (show_fifo) begin
+      l1b_evb_desc = fifo_desc;
+    end else begin
+      l1b_evb_desc.event_type   = show_flushed ? EVENT_FLUSHED : EVENT_LOST;
+      l1b_evb_desc.event_number = runs_events_first;
+    end
+  end
+
+  assign desc_pop = evb_l1b_desc_pop && l1b_evb_desc_valid;
+  assign fifo_pop = desc_pop && show_fifo;
+  assign events_runs_consume = desc_pop;
+  assign events_runs_consume_own = fifo_pop;
+  assign events_runs_consume_number = fifo_desc.event_number;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q   <= '0;
+      commit_ptr_q  <= '0;
+      read_ptr_q    <= '0;
+      fifo_count_q  <= '0;
+      head_loaded_q <= 1'b0;
+    end else begin
+      if (l1a_accept) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (flush) begin
+        commit_ptr_q <= write_ptr_q;
+        read_ptr_q   <= write_ptr_q;
+        fifo_count_q <= FifoCountW'(l1a_accept);
+      end else begin
+        if (commit) begin
+          commit_ptr_q <= commit_ptr_q + 1'b1;
+        end
+        if (fifo_pop) begin
+          read_ptr_q <= read_ptr_q + 1'b1;
+        end
+        if (l1a_accept || fifo_pop) begin
+          fifo_count_q <= fifo_count_q + FifoCountW'(l1a_accept) - FifoCountW'(fifo_pop);
+        end
+      end
+      if (flush || fifo_pop || fetch) begin
+        head_loaded_q <= fetch;
+      end
+    end
+  end
+
+  // Counter pulses owed, one paid per cycle. The count saturates, which only
+  // an L1A in every cycle with errors in every word could reach.
+  function automatic owed_t owed_next(owed_t owed, logic [WORD_COUNT_W-1:0] first,
+                                      logic [WORD_COUNT_W-1:0] second);
+    logic [OwedW+1:0] sum;
+    sum = (OwedW + 2)'(owed) + (OwedW + 2)'(first) + (OwedW + 2)'(second)
+        - (OwedW + 2)'(owed != '0);
+    return sum > (OwedW + 2)'({OwedW{1'b1}}) ? {OwedW{1'b1}} : OwedW'(sum);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      single_owed_q <= '0;
+      double_owed_q <= '0;
+      stale_owed_q  <= '0;
+    end else begin
+      if (commit || (single_owed_q != '0)) begin
+        single_owed_q <= owed_next(
+            single_owed_q,
+            commit ? commit_lookup.prim_status.corrected_words : '0,
+            commit ? commit_lookup.flag_status.corrected_words : '0
+        );
+      end
+      if (commit || (double_owed_q != '0)) begin
+        double_owed_q <= owed_next(
+            double_owed_q,
+            WORD_COUNT_W'(commit && commit_lookup.prim_status.double_error),
+            WORD_COUNT_W'(commit && commit_lookup.flag_status.double_error)
+        );
+      end
+      if (commit || (stale_owed_q != '0)) begin
+        stale_owed_q <= owed_next(
+            stale_owed_q,
+            WORD_COUNT_W'(commit && commit_lookup.prim_status.stale),
+            WORD_COUNT_W'(commit && commit_lookup.flag_status.stale)
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1b_csr_events <= '0;
+      l1b_tcd_lost   <= 1'b0;
+    end else begin
+      l1b_csr_events.ecc_single  <= single_owed_q != '0;
+      l1b_csr_events.ecc_double  <= double_owed_q != '0;
+      l1b_csr_events.stale       <= stale_owed_q != '0;
+      l1b_csr_events.empty_event <= l1a_accept && !l1a_normal;
+      l1b_csr_events.lost_event  <= l1a_lost;
+      l1b_tcd_lost               <= l1a_lost;
+    end
+  end
+
+  assign l1b_tcd_fifo_count = fifo_count_q;
+  assign l1b_csr_next_event = next_event_q;
+
+endmodule

@@ -1,0 +1,504 @@
+module gt_top
+  import gt_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // trigger links
+    input  logic [NUM_LINKS*LINK_WORD_W-1:0] tl_data_i,
+    input  logic [            NUM_LINKS-1:0] tl_valid_i,
+    // readout links
+    input  logic [NUM_LINKS*LINK_WORD_W-1:0] rl_data_i,
+    input  logic [            NUM_LINKS-1:0] rl_valid_i,
+    // timing
+    input  logic [                 FC_W-1:0] fc_cmd_i,
+    input  logic                             fc_strobe_i,
+    // halo in
+    input  logic                             halo_n_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_n_in_stamp_i,
+    input  logic [         HALO_EDGE_NS-1:0] halo_n_in_edge_i,
+    input  logic                             halo_ne_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_ne_in_stamp_i,
+    input  logic                             halo_ne_in_edge_i,
+    input  logic                             halo_e_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_e_in_stamp_i,
+    input  logic [         HALO_EDGE_EW-1:0] halo_e_in_edge_i,
+    input  logic                             halo_se_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_se_in_stamp_i,
+    input  logic                             halo_se_in_edge_i,
+    input  logic                             halo_s_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_s_in_stamp_i,
+    input  logic [         HALO_EDGE_NS-1:0] halo_s_in_edge_i,
+    input  logic                             halo_sw_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_sw_in_stamp_i,
+    input  logic                             halo_sw_in_edge_i,
+    input  logic                             halo_w_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_w_in_stamp_i,
+    input  logic [         HALO_EDGE_EW-1:0] halo_w_in_edge_i,
+    input  logic                             halo_nw_in_valid_i,
+    input  logic [              BUNCH_W-1:0] halo_nw_in_stamp_i,
+    input  logic                             halo_nw_in_edge_i,
+    // halo out
+    output logic                             halo_n_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_n_out_stamp_o,
+    output logic [         HALO_EDGE_NS-1:0] halo_n_out_edge_o,
+    output logic                             halo_ne_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_ne_out_stamp_o,
+    output logic                             halo_ne_out_edge_o,
+    output logic                             halo_e_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_e_out_stamp_o,
+    output logic [         HALO_EDGE_EW-1:0] halo_e_out_edge_o,
+    output logic                             halo_se_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_se_out_stamp_o,
+    output logic                             halo_se_out_edge_o,
+    output logic                             halo_s_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_s_out_stamp_o,
+    output logic [         HALO_EDGE_NS-1:0] halo_s_out_edge_o,
+    output logic                             halo_sw_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_sw_out_stamp_o,
+    output logic                             halo_sw_out_edge_o,
+    output logic                             halo_w_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_w_out_stamp_o,
+    output logic [         HALO_EDGE_EW-1:0] halo_w_out_edge_o,
+    output logic                             halo_nw_out_valid_o,
+    output logic [              BUNCH_W-1:0] halo_nw_out_stamp_o,
+    output logic                             halo_nw_out_edge_o,
+    // trigger output
+    output logic [NUM_LANES*LINK_WORD_W-1:0] tt_data_o,
+    output logic [            NUM_LANES-1:0] tt_valid_o,
+    // event output
+    output logic [               BEAT_W-1:0] m_axis_tdata,
+    output logic [           BEAT_BYTES-1:0] m_axis_tkeep,
+    output logic                             m_axis_tlast,
+    output logic                             m_axis_tvalid,
+    input  logic                             m_axis_tready,
+    // throttle
+    output logic [                      2:0] throttle_o,
+    // registers
+    input  logic                             psel,
+    input  logic                             penable,
+    input  logic                             pwrite,
+    input  logic [                     15:0] paddr,
+    input  logic [                     31:0] pwdata,
+    input  logic [                      3:0] pstrb,
+    input  logic [                      2:0] pprot,
+    output logic [                     31:0] prdata,
+    output logic                             pready,
+    output logic                             pslverr,
+    output logic                             irq_o
+);
+
+  logic                                                   rst_sync_n;
+
+  gt_timing_t                                             tcd_timing;
+  gt_throttle_e                                           tcd_throttle;
+  logic                                                   tcd_csr_running;
+  logic                                                   tcd_csr_synced;
+  gt_oos_cause_t                                          tcd_csr_oos_cause;
+
+  gt_timing_cfg_t                                         csr_timing_cfg;
+  gt_throttle_cfg_t                                       csr_throttle_cfg;
+  gt_lrx_cfg_t                                            csr_lrx_cfg;
+  gt_bxa_cfg_t                                            csr_bxa_cfg;
+  logic                                                   csr_bxa_hist_start;
+  gt_tpg_cfg_t                                            csr_tpg_cfg;
+  gt_tet_cfg_t                                            csr_tet_cfg;
+  gt_srp_cfg_t                                            csr_srp_cfg;
+  gt_readout_cfg_t                                        csr_readout_cfg;
+  gt_inject_t                                             csr_inject;
+  logic                                                   inject_csr_done;
+
+  gt_link_rec_t     [     NUM_LINKS-1:0]                  lrx_bxa_rec;
+  logic             [     NUM_LINKS-1:0]                  lrx_bxa_rec_valid;
+  logic             [     NUM_LINKS-1:0]                  lrx_csr_locked;
+  gt_tl_events_t    [     NUM_LINKS-1:0]                  lrx_csr_events;
+
+  logic                                                   bxa_capture;
+  gt_aligned_t                                            bxa_tpg_aligned;
+  logic                                                   bxa_tpg_valid;
+  logic             [     NUM_LINKS-1:0]                  bxa_csr_mismatch;
+  gt_hist_status_t                                        bxa_csr_hist_status;
+  logic                                                   bxa_csr_delay_write;
+  logic             [     NUM_LINKS-1:0][    DELAY_W-1:0] bxa_csr_delay;
+
+  gt_tower_et_t                                           tpg_et;
+  logic                                                   tpg_et_valid;
+  gt_prim_t                                               tpg_prim;
+  logic                                                   tpg_prim_valid;
+
+  gt_sums_t                                               tet_sums;
+  logic                                                   tet_sums_valid;
+
+  gt_halo_t         [NUM_HALO_PORTS-1:0]                  halo_srp_in;
+  gt_halo_t         [NUM_HALO_PORTS-1:0]                  srp_halo_out;
+  gt_srflags_t                                            srp_l1b_flags;
+  logic                                                   srp_l1b_valid;
+  logic             [NUM_HALO_PORTS-1:0]                  srp_csr_halo_missing;
+
+  logic             [     NUM_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data;
+  logic             [     NUM_LANES-1:0]                  ttx_lane_valid;
+
+  logic                                                   l1b_csr_inject_done;
+  gt_slot_bcast_t                                         l1b_rin_bcast;
+  logic                                                   l1b_rin_bcast_valid;
+  logic                                                   l1b_rin_timeout;
+  logic             [        SLOT_W-1:0]                  l1b_rin_timeout_slot;
+  gt_frag_desc_t                                          l1b_evb_desc;
+  logic                                                   l1b_evb_desc_valid;
+  logic             [          SLOT_W:0]                  l1b_tcd_open_slots;
+  logic             [  L1A_FIFO_PTR_W:0]                  l1b_tcd_fifo_count;
+  logic                                                   l1b_tcd_lost;
+  gt_l1b_events_t                                         l1b_csr_events;
+  logic             [       EVENT_W-1:0]                  l1b_csr_next_event;
+
+  logic             [     NUM_LINKS-1:0]                  rin_csr_inject_done;
+  gt_close_t        [     NUM_LINKS-1:0]                  rin_evb_close;
+  logic             [     NUM_LINKS-1:0]                  rin_evb_close_valid;
+  gt_rin_meta_t     [     NUM_LINKS-1:0]                  rin_evb_meta;
+  logic             [     NUM_LINKS-1:0]                  rin_evb_rd_gnt;
+  logic             [     NUM_LINKS-1:0]                  rin_evb_rd_valid;
+  gt_derand_entry_t [     NUM_LINKS-1:0]                  rin_evb_rd_data;
+  logic             [     NUM_LINKS-1:0]                  rin_evb_rd_double;
+  gt_rl_events_t    [     NUM_LINKS-1:0]                  rin_csr_events;
+
+  logic             [  NUM_BUILDERS-1:0][     SLOT_W-1:0] evb_rin_meta_slot;
+  logic             [     NUM_LINKS-1:0]                  evb_rin_rd_req;
+  logic             [     NUM_LINKS-1:0][     SLOT_W-1:0] evb_rin_rd_slot;
+  logic             [     NUM_LINKS-1:0][  CHANNEL_W-1:0] evb_rin_rd_entry;
+  logic                                                   evb_release;
+  logic                                                   evb_l1b_desc_pop;
+  logic             [     BLOCK_PTR_W:0]                  evb_occupancy;
+  logic                                                   evb_csr_reject;
+
+  logic                                                   halo_out_unused;
+
+  // reset synchronizer, released on the second rising edge after rst_n rises
+  gt_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // timing and throttle
+  gt_tcd u_tcd (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .fc_tcd_cmd          (fc_cmd_i),
+      .fc_tcd_strobe       (fc_strobe_i),
+      .csr_tcd_timing_cfg  (csr_timing_cfg),
+      .csr_tcd_throttle_cfg(csr_throttle_cfg),
+      .l1b_tcd_open_slots  (l1b_tcd_open_slots),
+      .l1b_tcd_fifo_count  (l1b_tcd_fifo_count),
+      .l1b_tcd_lost        (l1b_tcd_lost),
+      .evb_tcd_occupancy   (evb_occupancy),
+      .tcd_timing          (tcd_timing),
+      .tcd_throttle        (tcd_throttle),
+      .tcd_csr_running     (tcd_csr_running),
+      .tcd_csr_synced      (tcd_csr_synced),
+      .tcd_csr_oos_cause   (tcd_csr_oos_cause)
+  );
+
+  assign throttle_o = tcd_throttle;
+
+  // trigger link receivers
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_lrx
+    gt_lrx u_lrx (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .tl_lrx_data      (tl_data_i[LINK_WORD_W*link+:LINK_WORD_W]),
+        .tl_lrx_valid     (tl_valid_i[link]),
+        .csr_lrx_cfg      (csr_lrx_cfg),
+        .lrx_bxa_rec      (lrx_bxa_rec[link]),
+        .lrx_bxa_rec_valid(lrx_bxa_rec_valid[link]),
+        .lrx_csr_locked   (lrx_csr_locked[link]),
+        .lrx_csr_events   (lrx_csr_events[link])
+    );
+  end
+
+  // alignment
+  gt_bxa u_bxa (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tcd_timing         (tcd_timing),
+      .fc_bxa_strobe      (fc_strobe_i),
+      .fc_bxa_cmd         (fc_cmd_i),
+      .csr_bxa_timing_cfg (csr_timing_cfg),
+      .csr_bxa_cfg        (csr_bxa_cfg),
+      .csr_bxa_hist_start (csr_bxa_hist_start),
+      .lrx_bxa_rec        (lrx_bxa_rec),
+      .lrx_bxa_rec_valid  (lrx_bxa_rec_valid),
+      .bxa_capture        (bxa_capture),
+      .bxa_tpg_aligned    (bxa_tpg_aligned),
+      .bxa_tpg_valid      (bxa_tpg_valid),
+      .bxa_csr_mismatch   (bxa_csr_mismatch),
+      .bxa_csr_hist_status(bxa_csr_hist_status),
+      .bxa_csr_delay_write(bxa_csr_delay_write),
+      .bxa_csr_delay      (bxa_csr_delay)
+  );
+
+  // primitive generator
+  gt_tpg u_tpg (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .csr_tpg_cfg    (csr_tpg_cfg),
+      .bxa_tpg_aligned(bxa_tpg_aligned),
+      .bxa_tpg_valid  (bxa_tpg_valid),
+      .tpg_et         (tpg_et),
+      .tpg_et_valid   (tpg_et_valid),
+      .tpg_prim       (tpg_prim),
+      .tpg_prim_valid (tpg_prim_valid)
+  );
+
+  // total energy
+  gt_tet u_tet (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .csr_tet_cfg   (csr_tet_cfg),
+      .tpg_tet_et    (tpg_et),
+      .tpg_tet_valid (tpg_et_valid),
+      .tet_sums      (tet_sums),
+      .tet_sums_valid(tet_sums_valid)
+  );
+
+  // selective readout and halo ports
+  always_comb begin
+    halo_srp_in = '0;
+    halo_srp_in[HALO_N] = '{halo_n_in_valid_i, halo_n_in_stamp_i, HALO_EDGE_MAX'(halo_n_in_edge_i)};
+    halo_srp_in[HALO_NE] = '{
+        halo_ne_in_valid_i,
+        halo_ne_in_stamp_i,
+        HALO_EDGE_MAX'(halo_ne_in_edge_i)
+    };
+    halo_srp_in[HALO_E] = '{halo_e_in_valid_i, halo_e_in_stamp_i, HALO_EDGE_MAX'(halo_e_in_edge_i)};
+    halo_srp_in[HALO_SE] = '{
+        halo_se_in_valid_i,
+        halo_se_in_stamp_i,
+        HALO_EDGE_MAX'(halo_se_in_edge_i)
+    };
+    halo_srp_in[HALO_S] = '{halo_s_in_valid_i, halo_s_in_stamp_i, HALO_EDGE_MAX'(halo_s_in_edge_i)};
+    halo_srp_in[HALO_SW] = '{
+        halo_sw_in_valid_i,
+        halo_sw_in_stamp_i,
+        HALO_EDGE_MAX'(halo_sw_in_edge_i)
+    };
+    halo_srp_in[HALO_W] = '{halo_w_in_valid_i, halo_w_in_stamp_i, HALO_EDGE_MAX'(halo_w_in_edge_i)};
+    halo_srp_in[HALO_NW] = '{
+        halo_nw_in_valid_i,
+        halo_nw_in_stamp_i,
+        HALO_EDGE_MAX'(halo_nw_in_edge_i)
+    };
+  end
+
+  gt_srp u_srp (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .tcd_timing          (tcd_timing),
+      .csr_srp_cfg         (csr_srp_cfg),
+      .tpg_srp_et          (tpg_et),
+      .tpg_srp_valid       (tpg_et_valid),
+      .halo_srp_in         (halo_srp_in),
+      .srp_halo_out        (srp_halo_out),
+      .srp_l1b_flags       (srp_l1b_flags),
+      .srp_l1b_valid       (srp_l1b_valid),
+      .srp_csr_halo_missing(srp_csr_halo_missing)
+  );
+
+  assign halo_n_out_valid_o = srp_halo_out[HALO_N].valid;
+  assign halo_n_out_stamp_o = srp_halo_out[HALO_N].stamp;
+  assign halo_n_out_edge_o = srp_halo_out[HALO_N].edge_bits[HALO_EDGE_NS-1:0];
+  assign halo_ne_out_valid_o = srp_halo_out[HALO_NE].valid;
+  assign halo_ne_out_stamp_o = srp_halo_out[HALO_NE].stamp;
+  assign halo_ne_out_edge_o = srp_halo_out[HALO_NE].edge_bits[0];
+  assign halo_e_out_valid_o = srp_halo_out[HALO_E].valid;
+  assign halo_e_out_stamp_o = srp_halo_out[HALO_E].stamp;
+  assign halo_e_out_edge_o = srp_halo_out[HALO_E].edge_bits[HALO_EDGE_EW-1:0];
+  assign halo_se_out_valid_o = srp_halo_out[HALO_SE].valid;
+  assign halo_se_out_stamp_o = srp_halo_out[HALO_SE].stamp;
+  assign halo_se_out_edge_o = srp_halo_out[HALO_SE].edge_bits[0];
+  assign halo_s_out_valid_o = srp_halo_out[HALO_S].valid;
+  assign halo_s_out_stamp_o = srp_halo_out[HALO_S].stamp;
+  assign halo_s_out_edge_o = srp_halo_out[HALO_S].edge_bits[HALO_EDGE_NS-1:0];
+  assign halo_sw_out_valid_o = srp_halo_out[HALO_SW].valid;
+  assign halo_sw_out_stamp_o = srp_halo_out[HALO_SW].stamp;
+  assign halo_sw_out_edge_o = srp_halo_out[HALO_SW].edge_bits[0];
+  assign halo_w_out_valid_o = srp_halo_out[HALO_W].valid;
+  assign halo_w_out_stamp_o = srp_halo_out[HALO_W].stamp;
+  assign halo_w_out_edge_o = srp_halo_out[HALO_W].edge_bits[HALO_EDGE_EW-1:0];
+  assign halo_nw_out_valid_o = srp_halo_out[HALO_NW].valid;
+  assign halo_nw_out_stamp_o = srp_halo_out[HALO_NW].stamp;
+  assign halo_nw_out_edge_o = srp_halo_out[HALO_NW].edge_bits[0];
+
+  // The edge bits of the narrower ports are left-aligned by index, and the
+  // unit drives the bits past each port's width to zero.
+  assign halo_out_unused = ^{
+    srp_halo_out[HALO_NE].edge_bits[HALO_EDGE_MAX-1:1],
+    srp_halo_out[HALO_E].edge_bits[HALO_EDGE_MAX-1:HALO_EDGE_EW],
+    srp_halo_out[HALO_SE].edge_bits[HALO_EDGE_MAX-1:1],
+    srp_halo_out[HALO_SW].edge_bits[HALO_EDGE_MAX-1:1],
+    srp_halo_out[HALO_W].edge_bits[HALO_EDGE_MAX-1:HALO_EDGE_EW],
+    srp_halo_out[HALO_NW].edge_bits[HALO_EDGE_MAX-1:1]
+  };
+
+  // trigger output
+  gt_ttx u_ttx (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .bxa_capture   (bxa_capture),
+      .tpg_ttx_prim  (tpg_prim),
+      .tpg_ttx_valid (tpg_prim_valid),
+      .tet_ttx_sums  (tet_sums),
+      .tet_ttx_valid (tet_sums_valid),
+      .ttx_lane_data (ttx_lane_data),
+      .ttx_lane_valid(ttx_lane_valid)
+  );
+
+  assign tt_data_o  = ttx_lane_data;
+  assign tt_valid_o = ttx_lane_valid;
+
+  // latency buffer and events
+  gt_l1b u_l1b (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .tcd_timing          (tcd_timing),
+      .tcd_throttle        (tcd_throttle),
+      .csr_readout_cfg     (csr_readout_cfg),
+      .csr_inject          (csr_inject),
+      .l1b_csr_inject_done (l1b_csr_inject_done),
+      .tpg_l1b_prim        (tpg_prim),
+      .tpg_l1b_valid       (tpg_prim_valid),
+      .tet_l1b_sums        (tet_sums),
+      .tet_l1b_valid       (tet_sums_valid),
+      .srp_l1b_flags       (srp_l1b_flags),
+      .srp_l1b_valid       (srp_l1b_valid),
+      .l1b_rin_bcast       (l1b_rin_bcast),
+      .l1b_rin_bcast_valid (l1b_rin_bcast_valid),
+      .l1b_rin_timeout     (l1b_rin_timeout),
+      .l1b_rin_timeout_slot(l1b_rin_timeout_slot),
+      .evb_l1b_release     (evb_release),
+      .l1b_evb_desc        (l1b_evb_desc),
+      .l1b_evb_desc_valid  (l1b_evb_desc_valid),
+      .evb_l1b_desc_pop    (evb_l1b_desc_pop),
+      .l1b_tcd_open_slots  (l1b_tcd_open_slots),
+      .l1b_tcd_fifo_count  (l1b_tcd_fifo_count),
+      .l1b_tcd_lost        (l1b_tcd_lost),
+      .l1b_csr_events      (l1b_csr_events),
+      .l1b_csr_next_event  (l1b_csr_next_event)
+  );
+
+  // readout inputs
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_rin
+    localparam int unsigned Builder = link / LINKS_PER_BUILDER;
+
+    gt_rin #(
+        .LINK_INDEX(link)
+    ) u_rin (
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .tcd_timing          (tcd_timing),
+        .rl_rin_data         (rl_data_i[LINK_WORD_W*link+:LINK_WORD_W]),
+        .rl_rin_valid        (rl_valid_i[link]),
+        .csr_rin_force_mask  (csr_readout_cfg.force_mask[link]),
+        .csr_rin_timeout     (csr_readout_cfg.timeout),
+        .csr_inject          (csr_inject),
+        .rin_csr_inject_done (rin_csr_inject_done[link]),
+        .l1b_rin_bcast       (l1b_rin_bcast),
+        .l1b_rin_bcast_valid (l1b_rin_bcast_valid),
+        .l1b_rin_timeout     (l1b_rin_timeout),
+        .l1b_rin_timeout_slot(l1b_rin_timeout_slot),
+        .evb_rin_release     (evb_release),
+        .rin_evb_close       (rin_evb_close[link]),
+        .rin_evb_close_valid (rin_evb_close_valid[link]),
+        .evb_rin_meta_slot   (evb_rin_meta_slot[Builder]),
+        .rin_evb_meta        (rin_evb_meta[link]),
+        .evb_rin_rd_req      (evb_rin_rd_req[link]),
+        .evb_rin_rd_slot     (evb_rin_rd_slot[link]),
+        .evb_rin_rd_entry    (evb_rin_rd_entry[link]),
+        .rin_evb_rd_gnt      (rin_evb_rd_gnt[link]),
+        .rin_evb_rd_valid    (rin_evb_rd_valid[link]),
+        .rin_evb_rd_data     (rin_evb_rd_data[link]),
+        .rin_evb_rd_double   (rin_evb_rd_double[link]),
+        .rin_csr_events      (rin_csr_events[link])
+    );
+  end
+
+  // event builder and output
+  gt_evb u_evb (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tcd_timing         (tcd_timing),
+      .csr_readout_cfg    (csr_readout_cfg),
+      .rin_evb_close      (rin_evb_close),
+      .rin_evb_close_valid(rin_evb_close_valid),
+      .evb_rin_meta_slot  (evb_rin_meta_slot),
+      .rin_evb_meta       (rin_evb_meta),
+      .evb_rin_rd_req     (evb_rin_rd_req),
+      .evb_rin_rd_slot    (evb_rin_rd_slot),
+      .evb_rin_rd_entry   (evb_rin_rd_entry),
+      .rin_evb_rd_gnt     (rin_evb_rd_gnt),
+      .rin_evb_rd_valid   (rin_evb_rd_valid),
+      .rin_evb_rd_data    (rin_evb_rd_data),
+      .rin_evb_rd_double  (rin_evb_rd_double),
+      .evb_release        (evb_release),
+      .l1b_evb_desc       (l1b_evb_desc),
+      .l1b_evb_desc_valid (l1b_evb_desc_valid),
+      .evb_l1b_desc_pop   (evb_l1b_desc_pop),
+      .m_axis_tdata       (m_axis_tdata),
+      .m_axis_tkeep       (m_axis_tkeep),
+      .m_axis_tlast       (m_axis_tlast),
+      .m_axis_tvalid      (m_axis_tvalid),
+      .m_axis_tready      (m_axis_tready),
+      .evb_occupancy      (evb_occupancy),
+      .evb_csr_reject     (evb_csr_reject)
+  );
+
+  // registers
+  assign inject_csr_done = l1b_csr_inject_done || |rin_csr_inject_done;
+
+  gt_csr u_csr (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .irq_o               (irq_o),
+      .tcd_timing          (tcd_timing),
+      .csr_timing_cfg      (csr_timing_cfg),
+      .csr_throttle_cfg    (csr_throttle_cfg),
+      .csr_lrx_cfg         (csr_lrx_cfg),
+      .csr_bxa_cfg         (csr_bxa_cfg),
+      .csr_bxa_hist_start  (csr_bxa_hist_start),
+      .csr_tpg_cfg         (csr_tpg_cfg),
+      .csr_tet_cfg         (csr_tet_cfg),
+      .csr_srp_cfg         (csr_srp_cfg),
+      .csr_readout_cfg     (csr_readout_cfg),
+      .csr_inject          (csr_inject),
+      .inject_csr_done     (inject_csr_done),
+      .tcd_csr_throttle    (tcd_throttle),
+      .tcd_csr_running     (tcd_csr_running),
+      .tcd_csr_synced      (tcd_csr_synced),
+      .tcd_csr_oos_cause   (tcd_csr_oos_cause),
+      .lrx_csr_locked      (lrx_csr_locked),
+      .lrx_csr_events      (lrx_csr_events),
+      .bxa_csr_mismatch    (bxa_csr_mismatch),
+      .bxa_csr_hist_status (bxa_csr_hist_status),
+      .bxa_csr_delay_write (bxa_csr_delay_write),
+      .bxa_csr_delay       (bxa_csr_delay),
+      .srp_csr_halo_missing(srp_csr_halo_missing),
+      .l1b_csr_events      (l1b_csr_events),
+      .l1b_csr_next_event  (l1b_csr_next_event),
+      .rin_csr_events      (rin_csr_events),
+      .evb_csr_reject      (evb_csr_reject),
+      .evb_csr_occupancy   (evb_occupancy),
+      .axis_csr_tdata      (m_axis_tdata),
+      .axis_csr_tlast      (m_axis_tlast),
+      .axis_csr_tvalid     (m_axis_tvalid),
+      .axis_csr_tready     (m_axis_tready)
+  );
+
+endmodule
