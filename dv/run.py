@@ -19,7 +19,7 @@ from tests import TESTS  # noqa: E402
 
 DEFAULT_TIMEOUT = 600
 KEYS = {"dir", "name", "toplevel", "filelists", "module", "parameters", "defines", "seeds",
-        "two_state", "plusargs", "env", "timeout", "known_issue"}
+        "two_state", "plusargs", "env", "timeout", "known_issue", "long"}
 ERROR = re.compile(r"\berror\b|\bfailed\b", re.IGNORECASE)
 
 
@@ -33,8 +33,9 @@ def cocotb_config(*args):
 
 
 def select(names):
+    # long runs are left out of the default set and run only by name
     if not names:
-        return TESTS
+        return [t for t in TESTS if not t.get("long")]
     chosen = []
     for pattern in names.split(","):
         hits = [t for t in TESTS if fnmatch.fnmatchcase(t["name"], pattern)]

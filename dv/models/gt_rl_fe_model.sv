@@ -5,13 +5,13 @@ module gt_rl_fe_model #(
     parameter string       PATH      = "stim",
     parameter string       PREFIX    = "rl"
 ) (
-    input  logic        clk,
-    input  logic        restart,
-    input  logic [ 1:0] load,
-    input  logic [31:0] next_cycle,
-    output logic [31:0] rl_data,
-    output logic        rl_valid,
-    output int unsigned switches
+    input  logic               clk,
+    input  logic               restart,
+    input  logic        [ 1:0] load,
+    input  logic        [31:0] next_cycle,
+    output logic        [31:0] rl_data,
+    output logic               rl_valid,
+    output int unsigned        switches
 );
 
   localparam int unsigned ENTRY_W = 32 + 8 + MAX_WORDS + 32 * MAX_WORDS;

@@ -28,8 +28,8 @@ package gt_l1b_pkg;
   localparam int unsigned PENDING_PTR_W = 2;
 
   // run queue
-  localparam int unsigned RUN_DEPTH = 4;
-  localparam int unsigned RUN_PTR_W = 2;
+  localparam int unsigned RUN_DEPTH = 16;
+  localparam int unsigned RUN_PTR_W = $clog2(RUN_DEPTH);
   localparam int unsigned RUN_COUNT_W = EVENT_W;
 
   // primitive part, words 0 to 4 come from the primitive generator

@@ -136,7 +136,7 @@ class ReadoutModel:
     """
 
     def __init__(self, crossings, frames, registers, link_words, resets=(), observed=(), throttle=(),
-                 status_overrides=None, ded=None, end=None):
+                 status_overrides=None, ded=None, end=None, stale_overrides=None):
         self.crossings = crossings
         self.buffer = LatencyBuffer(frames)
         self.registers = registers
@@ -145,6 +145,7 @@ class ReadoutModel:
         self.throttle = sorted(throttle)
         self.throttle_cycles = [c for c, _ in self.throttle]
         self.status_overrides = status_overrides or {}
+        self.stale_overrides = stale_overrides or {}
         self.ded = ded or set()
         self.end = end
         self.failures = []
@@ -267,11 +268,12 @@ class ReadoutModel:
         observed = self._epoch_fragment(event)
         event.observed = observed
         entries = [e for e in self.since_resync if e.ordinal < event.ordinal and e.kind in (NORMAL, EMPTY)
-                   and not (e.observed is not None and e.observed.last_taken < t - DECISION_SLACK
+                   and not (e.observed is not None and e.observed.first_valid < t - DECISION_SLACK
                             and (e.slot is None or len(e.slot.result) == NUM_LINKS))]
         fifo_high = fifo_low = 0
         for e in entries:
-            sent = e.observed.last_taken if e.observed is not None else None
+            # an entry leaves the L1A FIFO when its header beat is first presented
+            sent = e.observed.first_valid if e.observed is not None else None
             if sent is None or sent >= t - DECISION_SLACK:
                 fifo_high += 1
             if sent is None or sent > t + DECISION_SLACK:
@@ -287,6 +289,9 @@ class ReadoutModel:
         must_empty = low_state >= THROTTLE_BUSY or slots_low >= NUM_SLOTS
         may_empty = high_state >= THROTTLE_BUSY or slots_high >= NUM_SLOTS
 
+        if event.crossing.commands & RESYNC:
+            # the L1A of a resync crossing is classified as if the throttle were READY, slots free
+            must_lost = may_lost = must_empty = may_empty = False
         allowed = set()
         if may_lost:
             allowed.add(LOST)
@@ -320,7 +325,7 @@ class ReadoutModel:
             self.counters.empty += 1
             return
         settings = self.registers.suppression(t + CYCLES_PER_XING + 1)
-        timeout = max(self.registers.field("RIN_TIMEOUT", "VALUE", t), 1)
+        timeout = max(self.registers.field("RIN_TIMEOUT", "VALUE", t), 2)
         event.slot = Slot(
             event=event.number,
             bunch=event.crossing.bunch,
@@ -344,6 +349,11 @@ class ReadoutModel:
             event.notes.append(f"record of crossing {tag} stale")
         else:
             record = record_of(frame)
+        stale = self.stale_overrides.get(event.ordinal, 0) & ~status
+        for bit in (PRIM_BAD, FLAG_BAD):
+            if stale & bit:
+                self.counters.l1b_stale += 1
+        status |= stale
         extra = self.status_overrides.get(event.ordinal, 0)
         if extra & PRIM_SINGLE:
             self.counters.l1b_single += 1

@@ -70,7 +70,8 @@ class TriggerRecord:
         else:
             primitive = self
         cet = [c & 0xFF for c in primitive.cet]
-        errors = 0 if self.status & FLAG_BAD or self.status & PRIM_BAD else pack_fields(self.tower_error, 1)
+        # the tower-error word comes from the flag part
+        errors = 0 if self.status & FLAG_BAD else pack_fields(self.tower_error, 1)
         window = (primitive.in_window << 31) | (primitive.above_max << 30) | (primitive.above_min << 29)
         return [
             int.from_bytes(bytes(cet[:16]), "little"),

@@ -17,6 +17,7 @@ ZS_OFF, ZS_GLOBAL = 0, 1
 
 # a trailer this close to its slot's timeout may close either way
 TIMEOUT_MARGIN = 4
+RESYNC_SLACK = 8
 
 
 def packet(event, bunch, samples, length=DATA_WORDS):
@@ -31,6 +32,10 @@ def packet(event, bunch, samples, length=DATA_WORDS):
 
 def is_header(word):
     return word >> 24 == HEADER_MARKER
+
+
+def is_trailer(word):
+    return word >> 24 == TRAILER_MARKER
 
 
 @dataclass(frozen=True)
@@ -79,6 +84,8 @@ class LinkCounters:
     stray_words: int = 0
     derand_single: int = 0
     derand_double: int = 0
+    # discards so close before a resync that the design may drop the packet instead
+    header_mismatch_slack: int = 0
 
 
 class ReadoutLink:
@@ -96,10 +103,14 @@ class ReadoutLink:
         self.counters = LinkCounters()
         self.uncertain = []
         self.late = None
+        self.dropping = False
+        self.discarded = []
         self.closed = []
 
     def resync(self, cycle):
+        self.counters.header_mismatch_slack += sum(1 for c, _, _ in self.discarded if cycle - RESYNC_SLACK <= c <= cycle)
         self.open = []
+        self.dropping = self.dropping or self.words is not None
         self.words = None
         self.target = None
 
@@ -129,6 +140,14 @@ class ReadoutLink:
 
     def word(self, cycle, value):
         self.expire(cycle)
+        if self.dropping:
+            # the rest of a packet dropped by a resync, up to its trailer
+            if is_header(value):
+                self.dropping = False
+                self._start(value)
+            elif is_trailer(value):
+                self.dropping = False
+            return
         if self.words is None:
             if is_header(value):
                 self._start(value)
@@ -141,6 +160,9 @@ class ReadoutLink:
             return
         self.words.append(value)
         count = len(self.words)
+        if is_trailer(value) and count < PACKET_WORDS:
+            self._end_error(cycle, length=True)
+            return
         if count == 2:
             self._match(cycle)
         elif count == PACKET_WORDS:
@@ -167,6 +189,7 @@ class ReadoutLink:
                 return
         self.discard = True
         self.counters.header_mismatch += 1
+        self.discarded.append((cycle, event, bunch))
 
     def _end_error(self, cycle, length):
         if self.target is not None and self.target in self.open:

@@ -3,7 +3,7 @@ import cocotb
 from bxa_bench import BC0, L1A, LINKS, RESYNC, STRIPS, Bench, check_aligned
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def aligned_crossings(dut):
     bench = Bench(dut, int(cocotb.RANDOM_SEED))
     rng = bench.rng

@@ -120,7 +120,7 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
     return found, expected_delays, expected_range
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def gap_across_bc0(dut):
     """Gap at bunches 85 to 99 of a 100-crossing orbit, ending at 0 to 3 with the link skews."""
     bench = Bench(dut, 7)
@@ -131,7 +131,7 @@ async def gap_across_bc0(dut):
     assert delays == [3 - skew for skew in late] and not out_of_range
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def partial_window_and_limits(dut):
     """Window of 256 out of 300 crossing BC0, links out of range and without a gap."""
     bench = Bench(dut, 8)
@@ -142,7 +142,7 @@ async def partial_window_and_limits(dut):
     assert sum(f is not None for f in found) == LINKS - 2
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def short_orbit_single_pass(dut):
     """One orbit, window start past the orbit length, no auto-align."""
     bench = Bench(dut, 9)
@@ -153,7 +153,7 @@ async def short_orbit_single_pass(dut):
     assert all(f is not None for f in found)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def reset_in_run(dut):
     """Reset in the middle of a run, then a whole run from the stale histogram."""
     bench = Bench(dut, 10)

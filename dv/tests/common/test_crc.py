@@ -25,7 +25,7 @@ async def settle():
     await Timer(1, unit="ns")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc16_w32_random(dut):
     assert crc16_bytes(b"123456789") == 0x29B1, "reference model"
     rng = random.Random(1)
@@ -40,7 +40,7 @@ async def crc16_w32_random(dut):
         crc = expected if rng.random() < 0.9 else rng.getrandbits(16)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc16_w32_matches_bytes(dut):
     rng = random.Random(2)
     for _ in range(50):
@@ -55,7 +55,7 @@ async def crc16_w32_matches_bytes(dut):
         assert crc == crc16_bytes(stream)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc16_w16_random(dut):
     rng = random.Random(3)
     for _ in range(2000):
@@ -66,7 +66,7 @@ async def crc16_w16_random(dut):
         assert int(dut.crc16_w16_out.value) == crc16_bitwise(crc, half, 16)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc32_w128_zlib(dut):
     rng = random.Random(4)
     for length in [1, 2, 3] + [rng.randint(1, 40) for _ in range(60)]:
@@ -82,7 +82,7 @@ async def crc32_w128_zlib(dut):
         assert crc ^ 0xFFFFFFFF == expected
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc32_w32_zlib(dut):
     rng = random.Random(5)
     for length in [1] + [rng.randint(1, 64) for _ in range(60)]:

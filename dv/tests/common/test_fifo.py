@@ -71,7 +71,7 @@ class FifoBench:
         dut.rst_n.value = 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def fifo_against_deque(dut):
     bench = FifoBench(dut)
     dut.push.value = 0

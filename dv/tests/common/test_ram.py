@@ -5,7 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=70, timeout_unit="us")
 async def ram_against_dict(dut):
     width, depth = len(dut.wdata), int(dut.DEPTH.value)
     rng = random.Random(20 + depth)
@@ -52,7 +52,7 @@ async def ram_against_dict(dut):
     assert reads > 1000
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=70, timeout_unit="us")
 async def ram_mapping(dut):
     bits = len(dut.wdata) * int(dut.DEPTH.value)
     names = {child._name for child in dut}

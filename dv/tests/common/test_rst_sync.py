@@ -3,7 +3,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def assert_async_release_sync(dut):
     stages = int(dut.STAGES.value)
     dut.rst_n.value = 0

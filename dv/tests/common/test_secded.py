@@ -19,7 +19,7 @@ def widths(dut):
     return data_width, code_width
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def clean_words(dut):
     data_width, _ = widths(dut)
     rng = random.Random(10)
@@ -28,7 +28,7 @@ async def clean_words(dut):
         assert int(dut.code.value) & ((1 << data_width) - 1) == data, "systematic code"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def every_single_error(dut):
     data_width, code_width = widths(dut)
     rng = random.Random(11)
@@ -38,7 +38,7 @@ async def every_single_error(dut):
             assert result == (data, 1, 0), f"data {data:x} bit {position}: {result}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def every_double_error(dut):
     data_width, code_width = widths(dut)
     rng = random.Random(12)
@@ -48,7 +48,7 @@ async def every_double_error(dut):
             assert (single, double) == (0, 1), f"bits {first} {second}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def random_double_errors(dut):
     data_width, code_width = widths(dut)
     rng = random.Random(13)

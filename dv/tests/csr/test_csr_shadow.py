@@ -133,7 +133,7 @@ async def write_all(env, model, orbit_len=None):
             model.write(reg, index, data)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def apply_at_bc0(dut):
     """Staged values reach the active copies and the configuration ports only at the apply."""
     env = Env(dut)
@@ -183,7 +183,7 @@ async def write_near_apply(env, addr, data, delay):
     await env.apb.wait()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def write_in_apply_cycle(dut):
     """A write completing in the apply cycle lands in staging only, one a cycle earlier is applied."""
     env = Env(dut)
@@ -203,7 +203,7 @@ async def write_in_apply_cycle(dut):
     assert await env.read(addr + ACTIVE_OFFSET) == 0x00012345, "write before the apply cycle lost"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def auto_align_delays(dut):
     """The alignment unit writes the staging delays, software bytes in the same cycle win."""
     env = Env(dut)
@@ -257,7 +257,7 @@ async def watch(env, port, places, name, cycles, index=0):
     return values
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def scrub_repairs_from_applied(dut):
     """A flipped active bit is repaired from the last applied copy, never from staging."""
     env = Env(dut)
@@ -332,7 +332,7 @@ async def scrub_repairs_from_applied(dut):
     assert parity.field_value(status, "LAST_ADDR") == strips.addrs[7]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def filter_latch(dut):
     """The filter window moves from the staged pair to the active pair only on the latch command."""
     env = Env(dut)
@@ -354,7 +354,7 @@ async def filter_latch(dut):
     await env.write(env.addr("FILTER_MIN"), 0, error=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def inject_for_units(dut):
     """Targets 1 to 3 are offered to the units until done, other codes clear at once."""
     env = Env(dut)
@@ -379,7 +379,7 @@ async def inject_for_units(dut):
         assert await env.read(reg.addrs[0]) == reg.place("LINK", 3)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def hist_start_pulse(dut):
     """CMD.HIST_START gives one pulse to the alignment unit."""
     env = Env(dut)

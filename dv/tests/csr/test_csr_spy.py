@@ -73,7 +73,7 @@ async def arm(env, event):
     await env.command("SPY_ARM")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def capture_short_fragment(dut):
     """The first fragment of the selected event is stored from its header beat, and only it."""
     env = Env(dut)
@@ -100,7 +100,7 @@ async def capture_short_fragment(dut):
     assert await read_beat(env, 0) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def capture_truncated(dut):
     """A fragment longer than 512 beats keeps its first 512 and sets the truncation bit."""
     env = Env(dut)
@@ -121,7 +121,7 @@ async def capture_truncated(dut):
     assert await read_beat(env, SPY_BEATS - 1) == target[-1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def reads_during_capture(dut):
     """Reads of the window while beats stream in at full rate never lose a beat."""
     env = Env(dut)
@@ -144,7 +144,7 @@ async def reads_during_capture(dut):
         assert await read_beat(env, index) == beat, f"beat {index}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def rearm_during_capture(dut):
     """Arming again restarts the spy for the new event."""
     env = Env(dut)
@@ -165,7 +165,7 @@ async def rearm_during_capture(dut):
         assert await read_beat(env, index) == beat
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def spy_window_is_read_only(dut):
     """Writes to the spy window and to SPY_STATUS give pslverr."""
     env = Env(dut)

@@ -108,7 +108,7 @@ class Events:
         assert await env.read_reg("REJECT_COUNT") == expect(self.reject)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=690, timeout_unit="us")
 async def counters_count_and_clear(dut):
     """Every counter counts its own event pulses, and COUNTER_CLEAR clears them all."""
     env = Env(dut)
@@ -120,7 +120,7 @@ async def counters_count_and_clear(dut):
     await Events(env).check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=690, timeout_unit="us")
 async def counters_saturate(dut):
     """Counters stop at 0xFFFF under a held event."""
     env = Env(dut)
@@ -150,7 +150,7 @@ async def counters_saturate(dut):
     assert await env.read(env.addr("RL_COUNT_C", 9)) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=690, timeout_unit="us")
 async def occupancy_high_water(dut):
     """OCCUPANCY shows the current fill and its high-water mark until cleared."""
     env = Env(dut)
@@ -172,7 +172,7 @@ async def occupancy_high_water(dut):
     assert reg.field_value(word, "HIGH_WATER") == 17
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=690, timeout_unit="us")
 async def status_registers(dut):
     """Read-only status words show the unit states in their fields."""
     env = Env(dut)
@@ -223,7 +223,7 @@ async def status_registers(dut):
         assert await env.read_reg("ID") == env.reg("ID").resets[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=690, timeout_unit="us")
 async def sticky_bits_and_interrupt(dut):
     """W1C status bits set on events, clear on a written 1, and drive irq_o through the mask."""
     env = Env(dut)
@@ -290,7 +290,7 @@ async def sticky_bits_and_interrupt(dut):
     assert await env.read_reg("HALO_MISSING") == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=690, timeout_unit="us")
 async def event_wins_over_clear(dut):
     """An event setting a bit in the cycle of the W1C write that clears it leaves the bit set."""
     env = Env(dut)

@@ -268,7 +268,7 @@ def seed():
     return int(cocotb.RANDOM_SEED)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=130, timeout_unit="us")
 async def test_fragments(dut):
     """Every fragment type under backpressure and builder stalls."""
     await start(dut)
@@ -278,7 +278,7 @@ async def test_fragments(dut):
     assert kinds >= {0, 1, 2, 3}, f"fragment types seen: {sorted(kinds)}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=130, timeout_unit="us")
 async def test_long_blocks(dut):
     """Blocks up to the largest size, with heavy backpressure."""
     await start(dut)
@@ -287,7 +287,7 @@ async def test_long_blocks(dut):
     await bench.run(6000, drain=20000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=130, timeout_unit="us")
 async def test_full_rate(dut):
     """One beat per cycle inside a fragment when the stream and builders never stall."""
     await start(dut)
@@ -303,7 +303,7 @@ async def test_full_rate(dut):
                   len(bench.fragments), min(gaps))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=130, timeout_unit="us")
 async def test_resync(dut):
     """Resyncs under traffic truncate the fragment in transmission and flush the rest."""
     await start(dut)
@@ -321,7 +321,7 @@ async def test_resync(dut):
     assert flushed >= 10, f"only {flushed} flushed fragments"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=130, timeout_unit="us")
 async def test_reset_mid_fragment(dut):
     """Reset while a fragment is sent, then a clean run right after."""
     await start(dut)

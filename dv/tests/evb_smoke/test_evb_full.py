@@ -118,7 +118,7 @@ class FullBench(Bench):
         raise AssertionError(f"{len(self.fragments)} fragments still expected")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=40, timeout_unit="us")
 async def fragments_in_order(dut):
     """Normal, rejected and empty events with output backpressure, checked beat by beat."""
     bench = FullBench(dut, cocotb.RANDOM_SEED + 10)
@@ -135,7 +135,7 @@ async def fragments_in_order(dut):
     assert bench.blocks_done == 40
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=40, timeout_unit="us")
 async def reject_with_output_stopped(dut):
     """Rejects decide, release and later give their two-beat fragments in order."""
     bench = FullBench(dut, cocotb.RANDOM_SEED + 11)

@@ -350,7 +350,7 @@ def filter_config(rng, enable=1):
                   pedestal=rng.randrange(0, 300), thr_loss=rng.randrange(0, 300))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def random_traffic(dut):
     """Mixed events with errors, filter rejects, refused reads and output backpressure."""
     bench = Bench(dut, cocotb.RANDOM_SEED)
@@ -369,7 +369,7 @@ async def random_traffic(dut):
     assert 3 < published < 57, "too few rejects or accepts to be a test"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def reject_under_backpressure(dut):
     """With the output stopped, rejected events still release their slots."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 1)
@@ -388,7 +388,7 @@ async def reject_under_backpressure(dut):
     assert bench.blocks_done == 0 and bench.decided == 20
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def full_block_fifo(dut):
     """Large blocks fill a block FIFO, the builder waits for room, occupancy is exact."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 2)
@@ -422,7 +422,7 @@ async def full_block_fifo(dut):
     assert int(dut.evb_occupancy.value) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def build_rate(dut):
     """A row with every channel kept, from the first read to the published length.
 
@@ -449,7 +449,7 @@ async def build_rate(dut):
                 f"builder {b} streamed 153 beats in {bench.stream_cycles[b]} cycles"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def resync_in_traffic(dut):
     """Resync with blocks written, published and in transfer, then clean traffic from slot 0."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 4)
@@ -469,7 +469,7 @@ async def resync_in_traffic(dut):
     assert bench.releases - released == 20
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset with blocks in every state, then a close in the first cycle after it."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 5)

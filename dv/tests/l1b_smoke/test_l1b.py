@@ -4,7 +4,7 @@ from bench import Bench
 from structs import BUSY, EMPTY, FLUSHED, LOST, NORMAL, WARNING
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=360, timeout_unit="us")
 async def normal_flow(dut):
     """Random L1As with busy spells, random pops and slow releases that time out."""
     bench = Bench(dut, seed=11, latency=20, timeout=12)
@@ -27,7 +27,7 @@ async def normal_flow(dut):
     assert bench.counts["stale"] == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=360, timeout_unit="us")
 async def stale_and_ecc(dut):
     """Unwritten rows, injected single and double errors and a wrong stamp after the wrap."""
     bench = Bench(dut, seed=12, latency=30, timeout=40)
@@ -53,7 +53,7 @@ async def stale_and_ecc(dut):
         bench.counts
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=360, timeout_unit="us")
 async def lost_resync_ecr(dut):
     """FIFO overflow, deferred ECR, resync with an L1A and flushed runs from two resyncs."""
     bench = Bench(dut, seed=13, latency=20, timeout=200)
@@ -88,7 +88,7 @@ async def lost_resync_ecr(dut):
     assert LOST not in [kind for kind, _ in bench.popped]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=360, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset with events, slots and lost runs pending, then a clean run from the first cycle."""
     bench = Bench(dut, seed=14, latency=20, timeout=12)
@@ -111,7 +111,7 @@ async def reset_in_traffic(dut):
     assert bench.counts["stale"] >= 2
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=360, timeout_unit="us")
 async def run_queue_overflow(dut):
     """More ECR segments than runs: one descriptor per L1A in order, own numbers kept."""
     bench = Bench(dut, seed=16, latency=20, timeout=200)

@@ -197,7 +197,7 @@ class Bench:
         return words
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def lock_errors_and_slip(dut):
     rng = random.Random(int(cocotb.RANDOM_SEED))
     bench = Bench(dut, rng)
@@ -244,7 +244,7 @@ async def lock_errors_and_slip(dut):
     assert bench.model.locked and bench.model.position != old_position
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def garbage_with_markers(dut):
     rng = random.Random(100 + int(cocotb.RANDOM_SEED))
     bench = Bench(dut, rng)
@@ -273,7 +273,7 @@ async def garbage_with_markers(dut):
     assert len(bench.records) > 100
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def reset_in_traffic(dut):
     rng = random.Random(200 + int(cocotb.RANDOM_SEED))
     bench = Bench(dut, rng)

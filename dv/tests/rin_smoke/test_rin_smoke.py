@@ -218,7 +218,7 @@ class Bench:
         return len(wanted)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def clean_packets(dut):
     """Packets in every mode, checked for closes, latency, meta and every entry."""
     assert binascii.crc_hqx(b"123456789", 0xFFFF) == 0x29B1
@@ -257,7 +257,7 @@ async def clean_packets(dut):
     assert entries > 25, "too few kept channels to be a test"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def packet_errors(dut):
     """Every packet check of the specification on one link, with ring wrap."""
     bench = Bench(dut, 2)
@@ -355,7 +355,7 @@ async def packet_errors(dut):
     await bench.check_reads()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def resync_drops_everything(dut):
     """Resync mid-packet: nothing closes, old packets miss, the ring starts at 0."""
     bench = Bench(dut, 3)
@@ -418,7 +418,7 @@ async def resync_drops_everything(dut):
     await bench.check_reads()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def resync_in_flight(dut):
     """Resync with a tag in the pipeline, and with closes still queued."""
     bench = Bench(dut, 6)
@@ -466,7 +466,7 @@ async def resync_in_flight(dut):
     assert bench.events["header_mismatch"] == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def reset_mid_traffic(dut):
     """Reset in the middle of a packet and a burst of closes, used at once after."""
     bench = Bench(dut, 8)
@@ -499,7 +499,7 @@ async def reset_mid_traffic(dut):
     await bench.check_reads()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def reads_during_writes(dut):
     """Builder reads on every cycle while packets stream in back to back."""
     bench = Bench(dut, 4)
@@ -532,7 +532,7 @@ async def reads_during_writes(dut):
     await bench.check_reads()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def inject_errors(dut):
     """Injected single and double errors are corrected or flagged and counted."""
     bench = Bench(dut, 5)
@@ -569,7 +569,7 @@ async def inject_errors(dut):
     await bench.check_reads()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=170, timeout_unit="us")
 async def random_traffic(dut):
     """Packets, errors, broadcasts, releases, timeouts, resyncs and reads at random."""
     bench = Bench(dut, random.getrandbits(32))

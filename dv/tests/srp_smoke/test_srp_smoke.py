@@ -316,7 +316,7 @@ MIXED = weighted({"on_time": 10, "last": 2, "at_deadline": 2, "late": 2, "missin
                   "wrong": 2})
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def classes_without_halo(dut):
     """All ports disabled: classes, errors, dilation inside the tile and out words."""
     bench = Bench(dut, random.Random(cocotb.RANDOM_SEED), deadline=2, enable=0, orbit=64)
@@ -326,7 +326,7 @@ async def classes_without_halo(dut):
     assert bench.missing_seen == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def halo_on_time(dut):
     """Every neighbour sends in time on every enabled port: nothing is missing."""
     bench = Bench(dut, random.Random(cocotb.RANDOM_SEED + 1), deadline=3, enable=0xFF, orbit=64)
@@ -335,7 +335,7 @@ async def halo_on_time(dut):
     assert bench.missing_seen == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def halo_mixed_deadlines(dut):
     """Late, missing, wrong-stamp and edge-of-deadline words at several deadlines."""
     rng = random.Random(cocotb.RANDOM_SEED + 2)
@@ -349,7 +349,7 @@ async def halo_mixed_deadlines(dut):
         dut._log.info(f"deadline {deadline}: {checked} crossings, {bench.missing_seen} missing")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def halo_irregular_crossings(dut):
     """Crossings further apart, as after a resync phase shift, with an odd orbit."""
     rng = random.Random(cocotb.RANDOM_SEED + 3)
@@ -359,7 +359,7 @@ async def halo_irregular_crossings(dut):
     assert await bench.run(250, MIXED, spacing=spacing) == 250
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def error_tower_forces_neighbourhood(dut):
     """A tower in error with zero energy still forces its 3 x 3 and sets its out bits."""
     bench = Bench(dut, random.Random(5), deadline=1, enable=0, orbit=64)
@@ -384,7 +384,7 @@ async def error_tower_forces_neighbourhood(dut):
     assert forced == {3, 4, 5, 11, 12, 13, 19, 20, 21}, sorted(forced)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def deadline_changes(dut):
     """A raised deadline delays waiting crossings, a lowered one may drop them."""
     rng = random.Random(cocotb.RANDOM_SEED + 4)
@@ -397,7 +397,7 @@ async def deadline_changes(dut):
     assert bench.missing_seen == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def silent_neighbour_is_missing(dut):
     """A port that stops sending, last with a late word, stays missing an orbit later."""
     rng = random.Random(cocotb.RANDOM_SEED + 5)
@@ -410,7 +410,7 @@ async def silent_neighbour_is_missing(dut):
     assert bench.missing_seen == 141
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def orbit_wrap_shares_entries(dut):
     """With an orbit of 100 the last 4 bunches share entries with bunches 0 to 3."""
     rng = random.Random(cocotb.RANDOM_SEED + 6)

@@ -169,7 +169,7 @@ class Bench:
         return results
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def counters_and_checks(dut):
     bench = Bench(dut, 1)
     bench.orbit_len = 10
@@ -221,7 +221,7 @@ async def counters_and_checks(dut):
     assert missed[0][1] == {"bc0_missing"}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def random_commands_and_throttle(dut):
     seed = int(cocotb.RANDOM_SEED)
     bench = Bench(dut, seed)
@@ -250,7 +250,7 @@ async def random_commands_and_throttle(dut):
     assert len(states) >= 3, f"throttle states seen {states}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def reset_in_traffic(dut):
     bench = Bench(dut, 5)
     await bench.reset()

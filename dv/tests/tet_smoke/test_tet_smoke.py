@@ -84,7 +84,7 @@ async def reset(dut):
     await FallingEdge(dut.clk)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def sums_and_window(dut):
     """Random crossings with the settings swapped at every BC0-tagged crossing."""
     rng = random.Random(cocotb.RANDOM_SEED)
@@ -141,7 +141,7 @@ async def sums_and_window(dut):
     dut._log.info(f"{results} crossings checked, sums valid {LATENCY} cycles after the energies")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def settings_wait_for_bc0(dut):
     """A new offset and window are ignored until the BC0-tagged crossing."""
     await reset(dut)

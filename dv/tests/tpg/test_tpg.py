@@ -190,7 +190,7 @@ def make_crossings(count, source, rng, first_xing=0, first_bunch=0, flag_rate=0.
     return crossings
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def random_crossings(dut):
     rng = random.Random(run_seed() * 31 + 1)
     bench = TpgBench(dut)
@@ -203,7 +203,7 @@ async def random_crossings(dut):
     assert not failures, failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def switch_on_tagged_crossing(dut):
     """A new configuration arrives a few crossings ahead of the BC0 tag and is used from the tag on."""
     rng = random.Random(run_seed() * 31 + 2)
@@ -224,7 +224,7 @@ async def switch_on_tagged_crossing(dut):
     assert not failures, failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def limits_and_flags(dut):
     """Saturated and clamped filters, unmapped slots, and the eight-crossing error hold."""
     rng = random.Random(run_seed() * 31 + 3)
@@ -249,7 +249,7 @@ async def limits_and_flags(dut):
     assert not failures, failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def irregular_spacing_and_reset(dut):
     """Crossings further apart than 8 cycles, then a reset that clears the histories."""
     rng = random.Random(run_seed() * 31 + 4)
@@ -271,7 +271,7 @@ async def irregular_spacing_and_reset(dut):
     assert not failures, failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def boundaries(dut):
     """Fine-grain equality, the fine-grain minimum and compression segment starts, hit exactly."""
     rng = random.Random(run_seed() * 31 + 5)

@@ -157,7 +157,7 @@ def random_config(rng, gain="mixed"):
     return cfg
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def reset_settings(dut):
     """Reset map, taps and table: Et from the raw peaks and cet = Et >> 8."""
     bench = Bench(dut, 1)
@@ -169,7 +169,7 @@ async def reset_settings(dut):
     assert bench.nonzero_cet > 100 and bench.fine_grain > 10
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def filter_against_lfilter(dut):
     """Programmed taps, shift and map from the first crossing, compared with scipy."""
     bench = Bench(dut, 2)
@@ -195,7 +195,7 @@ async def filter_against_lfilter(dut):
     assert nonzero > 1000, "filter outputs mostly zero, stimulus too weak"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def swaps_at_bc0(dut):
     """Settings change mid-orbit and take effect exactly at the tagged crossing."""
     bench = Bench(dut, 3)
@@ -218,7 +218,7 @@ async def swaps_at_bc0(dut):
     assert bench.nonzero_cet > 500 and bench.fine_grain > 20 and bench.tower_errors > 50
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def tower_error_hold(dut):
     """A single link flag marks the towers of its mapped slots for 8 crossings."""
     bench = Bench(dut, 4)
@@ -233,7 +233,7 @@ async def tower_error_hold(dut):
     assert bench.tower_errors == 18
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset during traffic drops the crossings in flight and clears every history."""
     bench = Bench(dut, 5)
@@ -282,7 +282,7 @@ def boundary_peaks(rng, cfg, case):
     return [et // 5] * 4 + [et - 4 * (et // 5)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def arithmetic_boundaries(dut):
     """Exact ties of the fine-grain ratio, the minimum, segment starts and Et saturation."""
     bench = Bench(dut, 6)
@@ -307,7 +307,7 @@ async def arithmetic_boundaries(dut):
     assert bench.fine_grain > 20
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def peak_ties(dut):
     """Equal filtered values on either side of a candidate peak."""
     bench = Bench(dut, 7)

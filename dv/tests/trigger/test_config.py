@@ -17,7 +17,7 @@ def differing(model, other, first, last):
     return [f.index for f in model.frames if first <= f.index <= last and frames.get(f.index) != f.lanes]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def mid_orbit_write_lands_at_bc0(dut):
     """Taps, map, compression, delays and thresholds written mid-orbit switch on the BC0-tagged crossing."""
     seed = run_seed()

@@ -51,7 +51,7 @@ async def read_results(env):
     return results
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=90, timeout_unit="us")
 async def gap_around_bc0(dut):
     """Histogram alignment with gap ends just before, at and just after BC0, after a run with no gap."""
     seed = run_seed()

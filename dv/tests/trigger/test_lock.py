@@ -42,7 +42,7 @@ def clean_copy(stimulus, links_and_cycles):
     return copy
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def lock_from_power_up(dut):
     rng = seeded(run_seed(), 11)
     env = TriggerEnv(dut)
@@ -68,7 +68,7 @@ async def lock_from_power_up(dut):
     assert not traffic.failures, traffic.failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def single_bad_frame(dut):
     """A CRC error, a bad marker and a bunch mismatch each cost only their own crossing."""
     rng = seeded(run_seed(), 12)
@@ -122,7 +122,7 @@ async def single_bad_frame(dut):
     assert not traffic.failures, traffic.failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def word_slip_relock(dut):
     """A lost word moves the frame position, and the lock follows on the third clean frame."""
     rng = seeded(run_seed(), 13)
@@ -158,7 +158,7 @@ async def word_slip_relock(dut):
     assert not traffic.failures, traffic.failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def unlock_and_relock(dut):
     rng = seeded(run_seed(), 14)
     env = TriggerEnv(dut)

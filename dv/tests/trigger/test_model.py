@@ -47,7 +47,7 @@ def reference_peaks(f):
     return np.where((previous > before) & (previous >= f), previous, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc16_check_value(dut):
     assert crc16(b"123456789") == 0x29B1
     assert crc16_bits(b"123456789", 8) == 0x29B1
@@ -57,7 +57,7 @@ async def crc16_check_value(dut):
         assert crc16_words(words) == crc16_bits(words, 32), words
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def fir_matches_lfilter(dut):
     rng = np.random.default_rng(12)
     crossings = 120
@@ -79,7 +79,7 @@ async def fir_matches_lfilter(dut):
             assert taps[5] == 0 or not np.array_equal(six, expected), "five-tap mode not exercised"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def peak_reports_previous_crossing(dut):
     config = TriggerConfig()
     x = np.zeros((10, NUM_SLOTS), dtype=np.int64)
@@ -95,7 +95,7 @@ async def peak_reports_previous_crossing(dut):
     assert peaks[3, 3] == 500 and peaks[:, 3].sum() == 500, "equal neighbours report the first"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def compression_table(dut):
     reset = TriggerConfig().segments
     for et in range(0, 65536, 7):
@@ -110,7 +110,7 @@ async def compression_table(dut):
     assert compress(999, segments) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def fine_grain_ratio(dut):
     config = TriggerConfig(fg_min=100)
     generator = PrimitiveGenerator()
@@ -126,7 +126,7 @@ async def fine_grain_ratio(dut):
     assert not any(results[0].fine_grain + results[2].fine_grain)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def output_frame_packing(dut):
     rng = random.Random(13)
     for _ in range(50):
@@ -169,7 +169,7 @@ def feed(receiver, frames, unlock_count=4, drop=None):
     return records
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def link_lock_and_slip(dut):
     frames = [link_frame(b, [b, 1, 2, 3, 4]) for b in range(20)]
     assert crc16_bits(frames[0][:7], 32) == frames[0][7]
@@ -203,7 +203,7 @@ async def link_lock_and_slip(dut):
     assert 8 not in flags and 9 not in flags and flags[10] == (False, False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def timing_bc0_checks(dut):
     timing = Timing()
     cycle = 0

@@ -27,7 +27,7 @@ def active_in(rows, cycles):
                                                   or rows[c]["tvalid"] != "0")]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=40, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset in mid-orbit under traffic, a register access in the first cycle after it, then resume."""
     seed = run_seed()
@@ -80,7 +80,7 @@ async def reset_in_traffic(dut):
     assert not traffic.failures, traffic.failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=40, timeout_unit="us")
 async def access_after_reset(dut):
     """An access set up in the release cycle and one in the first cycle out of reset."""
     env = TriggerEnv(dut)

@@ -39,7 +39,7 @@ async def read_status(env):
     return {name: await env.read_reg(name) for name in ("STATUS", "OOS_CAUSE", "IRQ_STATUS")}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def bc0_at_wrong_bunch(dut):
     rng, env, links = await setup(dut, 31)
     crossings = 4 * ORBIT
@@ -74,7 +74,7 @@ async def bc0_at_wrong_bunch(dut):
     assert not traffic.failures, traffic.failures[0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def bc0_missing(dut):
     rng, env, links = await setup(dut, 32)
     crossings = 4 * ORBIT
@@ -112,7 +112,7 @@ def shifted_plan(first, regular_crossings, shift, misplaced, orbit_length):
     return strobes, resync, bunch
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def resync_at_shifted_phase(dut):
     rng, env, links = await setup(dut, 33)
     shift = rng.choice([3, 5, 6])

@@ -35,7 +35,7 @@ def measured_latencies(observed, model, last_words):
     return figures
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def random_traffic(dut):
     """Pulses on all 32 links with random word phases and lags, scored on every crossing."""
     seed = run_seed()

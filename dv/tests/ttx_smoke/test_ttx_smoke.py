@@ -130,7 +130,7 @@ async def run_frames(dut, rng, captures, spacing):
     return words
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def regular_frames(dut):
     """One capture per crossing, results anywhere in the arrival window."""
     rng = random.Random(cocotb.RANDOM_SEED)
@@ -139,7 +139,7 @@ async def regular_frames(dut):
     assert words == 300 * 8
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def shifted_frames(dut):
     """Captures further apart, as after a resync phase shift."""
     rng = random.Random(cocotb.RANDOM_SEED + 100)
@@ -148,7 +148,7 @@ async def shifted_frames(dut):
     assert words == 200 * 8
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def crc_check_value(dut):
     """The lane crc follows CRC-16/IBM-3740."""
     assert crc16([(b, 8) for b in b"123456789"]) == 0x29B1

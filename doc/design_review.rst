@@ -1,0 +1,104 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. Each row below is a failing case that held for the plan, the fix taken into the design, and the test or run that covers it. Tests are entries of the test table and run with ``make test ONLY=<name>``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A filter reject that arrives after a builder has published its block leaves that block in the FIFO, and later fragments carry the wrong block.
+     - high
+     - Builders publish only after the filter has decided the event, and a reject rewinds the working pointer.
+     - ``evb_smoke`` (rejects with the output stopped, block by block), ``evb_full``, ``readout_filter`` (rejects with and without backpressure, fragment by fragment)
+   * - A resync while a long fragment is sent and 63 events are pending delays event 0 past 64 crossings, and the L1A in the resync crossing is lost.
+     - high
+     - The fragment in transmission is truncated at its next beat, and pending events become flushed runs that free the L1A FIFO at once.
+     - ``evb_out_smoke`` (resyncs on every kind of beat), ``l1b_smoke`` (resync from FULL with an L1A in the resync crossing), ``readout_resync`` (event 0's last beat 39.5 crossings after a resync from FULL)
+   * - A CRC error on a shower tower's trigger link zeroes its strips, so its 3 x 3 is read at the normal threshold.
+     - high
+     - Link error, unlock and mismatch flags travel with the strips, and a tower in error forces its 3 x 3 and sets its halo out bit.
+     - ``trigger_lock`` (bad frame marks the tower), ``srp_smoke`` (every tower next to an error is FORCED)
+   * - After reset, or after the flag deadline is lowered, an L1A reads a row never written or 1,024 crossings old.
+     - high
+     - Each part carries a crossing stamp and a valid bit, and a stale or unwritten part forces every flag and marks the event.
+     - ``l1b_smoke`` (never-written rows, wrong stamp after the wrap), ``readout_l1b`` (latency 960 after reset, deadline lowered under traffic), ``srp_smoke``
+   * - Output backpressure fills the L1A FIFO and the next L1A gets no fragment.
+     - medium
+     - A lost L1A still takes an event number and gives a lost fragment in its place.
+     - ``l1b_smoke`` (overflow into lost events), ``readout_backpressure`` (tready held past 64 L1As)
+   * - A histogram window whose gap ends just after BC0 never sees the whole gap.
+     - medium
+     - The window index is taken modulo the orbit length and a window pass may cross BC0.
+     - ``trigger_hist`` (gap ends at bunches 126, 127, 0, 1 and 2 of a 128-crossing orbit)
+   * - Configuration applied at BC0 lands in the middle of an engine's sweep.
+     - medium
+     - The aligned crossing with BC0 is tagged and every stage swaps its copy when that crossing enters it.
+     - ``trigger_config``, ``tpg_unit``, ``tpg_smoke``, ``tet_smoke``, ``srp_smoke``
+   * - The first histogram orbit adds to random RAM contents.
+     - medium
+     - The first orbit of a run writes without reading.
+     - ``trigger_hist`` (run after a run that filled the RAM), ``trigger_hist_two_state``
+   * - After a word slip a locked receiver counts bad frames before it relocks, so only an unlock count of 1 meets the four-frame target.
+     - medium
+     - The hunter keeps running while locked and three good frames at another position move the lock.
+     - ``trigger_lock`` (word slip with ``UNLOCK_COUNT`` 15, locked again on the third clean frame)
+   * - The primitive part of a record spills into the flag column, so one macro sees two writes and a read in one crossing.
+     - medium
+     - The flag part has its own column of macros, and each crossing has two write phases and one read phase.
+     - bound assertion in ``dv/bind/l1b`` (one access per macro per cycle), active in every test that includes gt_l1b, and ``readout_l1b`` (L1As on consecutive crossings around injected errors)
+   * - With the whole 3 x 3 kept, a 512-beat block FIFO goes past half in about 3% of L1As.
+     - high
+     - Block FIFOs hold 1,024 beats and builders take rows. The target is measured on the shower and noise model, with the threshold-zero stress case beside it.
+     - ``readout_throughput_target`` and ``readout_throughput_stress``, with the full 24,000-crossing runs in ``readout_throughput_long_*``
+   * - A truncated readout packet swallows the next header.
+     - low
+     - A header marker inside a packet ends it with a length error and starts the new packet.
+     - ``rin_smoke`` (every packet error), ``readout_errors`` (a truncated packet followed at once by the next)
+   * - Two resyncs close together let an old packet close newer slots as missing.
+     - low
+     - Packets are matched on event number and bunch together.
+     - ``rin_smoke`` (resync with old packets in flight), ``readout_resync`` (two resyncs five crossings apart with old packets on the links)
+   * - The latency table omits the peak finder's wait for the next crossing.
+     - none
+     - No change. The primitive of crossing n reports the peak of crossing n - 1 by definition.
+     - ``trigger_top`` (latency on every crossing), ``trigger_model`` (peak offset against ``scipy.signal.lfilter``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - After the timing receiver relocks one cycle late, every strobe is at phase 1 and a resync cannot clear out-of-sync.
+     - high
+     - A strobe carrying resync is accepted at any phase and redefines phase 0.
+     - ``trigger_timing`` (resync at a shifted phase, no out-of-sync afterwards), ``tcd_smoke``
+   * - One flush descriptor cannot hold pending events split by a second resync or an event-counter reset.
+     - high
+     - Pending, lost and flushed events are kept as runs of consecutive numbers, and a new run starts wherever the numbering breaks.
+     - ``l1b_smoke`` (flushed events from two resyncs with an ECR), ``readout_resync`` (ECR and resync with events pending)
+   * - A bad or missing readout packet makes the energy filter reject a good event.
+     - high
+     - An event with a link closed as missing, timed out or in error passes the filter and is marked incomplete.
+     - ``evb_smoke`` (random errors with the filter on), ``readout_filter`` (an event with a bad link passes and is marked incomplete)
+   * - The parity scrubber can make a staged but unapplied setting active.
+     - medium
+     - The scrubber repairs from a copy of the last applied value.
+     - ``csr_shadow`` (repair from the last applied copy with a different value staged)
+   * - A missing BC0 leaves the orbit number wrong without raising out-of-sync.
+     - medium
+     - A bunch-counter wrap without BC0 raises out-of-sync and increments the orbit count.
+     - ``trigger_timing`` (missing BC0), ``tcd_smoke``

@@ -1,0 +1,6 @@
+-F ../../rtl/gt_top.f
+../models/gt_rl_fe_model.sv
+../models/gt_timing_rx_model.sv
+gt_axis_sink.sv
+gt_readout_monitor.sv
+gt_readout_tb.sv

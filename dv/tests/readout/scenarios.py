@@ -1,0 +1,81 @@
+import cocotb
+
+from gt_model.fragments import TYPE_NAMES
+from gt_model.showers import ShowerSource
+from gt_model.timing import L1A, RESYNC
+from harness import Run, Setup, configure, read_counters, run_seed
+from plan import poisson_crossings, seeded
+from readout_env import SINK_RANDOM, SINK_READY, ReadoutEnv
+
+SETTLE = 16
+
+
+def shower_marks(run, source, rng, medium=0.3):
+    """Make each shower's tower high in the record its L1A reads, and now and then one other medium."""
+    plan, setup = run.plan, run.setup
+    for l1a in plan.l1as:
+        shower = source.shower(l1a.ordinal)
+        if shower is not None:
+            plan.mark_tower(l1a, setup.latency, shower.tower, max(int(shower.energy / 4), setup.srp_high + 50))
+        if rng.random() < medium:
+            plan.mark_tower(l1a, setup.latency, rng.randrange(32), (setup.srp_low + setup.srp_high) // 2)
+
+
+async def traffic_run(dut, setup, *, salt, crossings, mean=12, stall=25, source=None, commands=None,
+                      mutate=None, delay=(3, 6), marks=True, holes=0.0, tail=200, quiet=48, flush=False, medium=0.3, resets=None, before_start=None):
+    """Reset, configure, plan Poisson L1As with packets from every front end, play and score."""
+    seed = run_seed()
+    rng = seeded(seed, salt)
+    env = ReadoutEnv(dut)
+    await env.stop_stimulus()
+    await env.reset()
+    await configure(env, setup)
+    await env.sink(SINK_RANDOM if stall else SINK_READY, stall, seed * 977 + salt)
+    run = Run(env, setup, seed, crossings, tail=tail)
+    plan = await run.begin()
+    first = setup.latency + SETTLE
+    if commands is None:
+        for index in poisson_crossings(rng, first, crossings - quiet, mean=mean):
+            plan.add(index, L1A)
+    else:
+        commands(plan, rng)
+    if resets is not None:
+        run.planned_resets = resets(plan)
+    run.timing()
+    source = source or ShowerSource(seed * 31 + salt)
+    if marks:
+        shower_marks(run, source, rng, medium)
+    cuts = [c.start for c in plan.crossing_list if c.commands & RESYNC] if flush else []
+    cuts += [release for _, release in run.planned_resets]
+    plan.place_packets(source, rng, delay=delay, mutate=mutate, holes=holes, flush=cuts)
+    if before_start is not None:
+        before_start(run)
+    await run.start()
+    run.rng = rng
+    return run
+
+
+async def sink_schedule(env, steps):
+    """steps: (cycle, mode, stall percent) in cycle order."""
+    for cycle, mode, stall in steps:
+        await env.until(cycle)
+        await env.sink(mode, stall, cycle)
+
+
+def start_sink_schedule(run, steps):
+    return cocotb.start_soon(sink_schedule(run.env, steps))
+
+
+def summary(run):
+    kinds = ", ".join(f"{count} {TYPE_NAMES[kind]}" for kind, count in sorted(run.kinds().items()))
+    return f"{len(run.model.events)} L1As: {kinds}; {run.model.checked} fragments compared"
+
+
+async def check_counters(run, **options):
+    failures = await read_counters(run.env, run.model, **options)
+    for text in failures[:20]:
+        run.log.error("  counter %s", text)
+    return failures
+
+
+__all__ = ["Setup", "traffic_run", "summary", "check_counters", "L1A"]

@@ -1,0 +1,52 @@
+import os
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parents[1]
+PYTHONPATH = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model"))
+ENV = dict(PYTHONPATH=PYTHONPATH)
+
+# every unit's bound checkers run at the top level
+CHECKERS = sorted(str(path.relative_to(DV.parent)) for path in (DV / "bind").glob("*.f"))
+TOP = ["dv/tb_readout/gt_readout_tb.f"] + CHECKERS
+
+
+def top(name, module, seeds=(1,), timeout=900, env=ENV, **extra):
+    return dict(name=name, toplevel="gt_readout_tb", filelists=TOP, module=module, env=env,
+                seeds=list(seeds), timeout=timeout, **extra)
+
+
+TESTS = [
+    dict(name="readout_model", toplevel="gt_model_tb", filelists=["dv/tb/gt_model_tb.f"],
+         module="test_model", env=ENV, timeout=300),
+]
+TESTS += [
+    top("readout_top", "test_top", seeds=[1, 2]),
+]
+TESTS += [
+    top("readout_backpressure", "test_backpressure"),
+]
+TESTS += [
+    top("readout_resync", "test_resync"),
+    top("readout_l1b", "test_l1b"),
+    top("readout_l1b_two_state", "test_l1b", seeds=[2], two_state="gt_top"),
+]
+TESTS += [
+    top("readout_errors", "test_errors", seeds=[1, 2]),
+    top("readout_filter", "test_filter"),
+]
+# one entry per case, so the cases run side by side
+THROUGHPUT = dict(target="target", stress="stress_minimal_zero", off="suppression_off")
+TESTS += [
+    top(f"readout_throughput_{case}", "test_throughput", env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in THROUGHPUT.items()
+]
+# the full measurement, about 500 L1As per case, listed only with READOUT_LONG set
+TESTS += [] if not os.environ.get("READOUT_LONG") else [
+    top(f"readout_throughput_long_{case}", "test_throughput", timeout=7200,
+        env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
+    for case, test in THROUGHPUT.items()
+]
+TESTS += [
+    top("readout_reset", "test_reset", seeds=[1, 2], two_state="gt_top"),
+]

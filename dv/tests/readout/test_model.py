@@ -1,0 +1,262 @@
+import random
+import zlib
+from types import SimpleNamespace
+
+import cocotb
+
+from gt_model.crc import crc16_bitwise
+from gt_model.events import LatencyBuffer, ReadoutModel, srp_flags
+from gt_model.fragments import (
+    CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, EMPTY, FLAG_BAD, FLUSHED, Fragment, LOST, NORMAL,
+    PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, fragment, structure_errors, truncated,
+    words_of, LinkResult,
+)
+from gt_model.frames import OutputFrame
+from gt_model.readout import (
+    FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, packet, suppress,
+)
+from gt_model.settings import RegisterTimeline
+from gt_model.timing import BC0, L1A, RESYNC, ECR, Crossing
+from gt_model.trigger import ApbAccess
+
+QUIET = [[100] * 6 for _ in range(25)]
+
+
+def crc32_bitwise(data):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+def crc16_bits(words):
+    crc = 0xFFFF
+    for word in words:
+        crc = crc16_bitwise(crc, word, 32)
+    return crc
+
+
+def slot(event, bunch, flags=None, settings=Suppression(), opened=0, timeout=10**9):
+    return Slot(event, bunch, flags or [FLAG_LOW] * 32, settings, opened, timeout)
+
+
+def feed(link, start, words):
+    for offset, word in enumerate(words):
+        link.word(start + offset, word)
+    return start + len(words)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def crc_against_bitwise(dut):
+    """Fragment trailers against a bitwise CRC-32 and zlib, packet trailers against a bitwise CRC-16."""
+    assert crc32_bitwise(b"123456789") == 0xCBF43926 == zlib.crc32(b"123456789")
+    rng = random.Random(3)
+    for _ in range(20):
+        body = [rng.getrandbits(128) for _ in range(rng.randint(0, 6))]
+        beats = fragment(rng.getrandbits(24), NORMAL, 5, 9, 0, body)
+        data = b"".join(b.to_bytes(16, "little") for b in beats[:-1])
+        assert words_of(beats[-1])[0] == crc32_bitwise(data) == zlib.crc32(data)
+        assert not structure_errors(Fragment(beats))
+        samples = [[rng.randrange(0x8000) for _ in range(6)] for _ in range(25)]
+        words = packet(rng.getrandbits(24), rng.getrandbits(12), samples)
+        assert len(words) == 78 and words[77] >> 24 == 0xDA
+        assert words[77] & 0xFFFF == crc16_bits(words[:77])
+        assert all(w >> 24 not in (0xA5, 0xDA) for w in words[2:77])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def fragment_layout(dut):
+    """Header, trailer and data block fields at their specified bit positions."""
+    beats = fragment(0x123456, EMPTY, 0xABC, 0xDEADBEEF, 0x1F3, [])
+    head, tail = words_of(beats[0]), words_of(beats[1])
+    assert head == [0xF0123456, (1 << 29) | 0xABC, 0xDEADBEEF, (0x1F3 << 16) | 2]
+    assert tail[1] == 0xF1000002 and tail[2] == 0 and tail[3] == 0
+    assert tail[0] == zlib.crc32(beats[0].to_bytes(16, "little"))
+    cut = truncated(fragment(7, NORMAL, body=[1, 2, 3]), 2)
+    assert len(cut) == 3 and words_of(cut[-1])[1] == 0xF1000003 and words_of(cut[-1])[2] == 1
+    assert words_of(cut[-1])[0] == crc32_beats(cut[:2])
+
+    results = [LinkResult(status=CLOSE_OK, flag=j % 4) for j in range(8)]
+    results[2] = LinkResult(status=CLOSE_OK, flag=2, kept=[0, 24],
+                            samples={0: [1, 2, 3, 4, 5, 6], 24: [7, 8, 9, 10, 11, 12]})
+    results[5] = LinkResult(status=CLOSE_TIMEOUT, flag=1, kept=[3], samples={3: [0] * 6})
+    block = data_block(2, results)
+    words = [w for b in block for w in words_of(b)]
+    assert len(words) == 16 and words[15] == 0
+    assert words[0] == (0xB2 << 24) | (4 << 16) | (2 << 10)
+    assert words[3] == (2 << 30) | (1 << 24) | 1
+    assert words[6] == (1 << 30), "a timed-out link shows an empty mask"
+    assert words[9:15] == [0x20001, 0x40003, 0x60005, 0x80007, 0xA0009, 0xC000B]
+
+    record = TriggerRecord(cet=list(range(32)), fine_grain=[1] + [0] * 31, tower_error=[0, 1] + [0] * 30,
+                           quadrant=[1, 2, 3, 0x7FFFF], total=0x1FFFFF, above_min=1, in_window=1, bunch=77,
+                           bc0_tag=1)
+    trig = record.trigger_block()
+    assert words_of(trig[0])[1] == 0x07060504 and words_of(trig[1])[3] == 0x1F1E1D1C
+    assert words_of(trig[2]) == [1, 2, (1 << 31) | (1 << 29) | (1 << 12) | 77, 0x1FFFFF]
+    assert words_of(trig[3]) == [1, 2, 3, 0x7FFFF]
+    record.status = PRIM_BAD
+    assert record.trigger_block() == [0, 0, 2 << 32, 0], "the tower-error word comes from the flag part"
+    record.status = PRIM_BAD | FLAG_BAD
+    assert record.trigger_block() == [0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def suppression_rules(dut):
+    """Keep rules of the three modes, the force mask and the kept sums."""
+    samples = [[100, 100, 100 + c * 3, 100, 100, 100] for c in range(25)]
+    off = suppress(samples, FLAG_LOW, 0, Suppression(mode=0, normal=140, minimal=110))
+    assert off[0] == list(range(25)) and off[3] == 25 and off[2] == 0
+    glob = suppress(samples, FLAG_HIGH_NB, 1 << 2, Suppression(mode=1, normal=140, minimal=110))
+    assert glob[0] == [2] + list(range(14, 25)), glob[0]
+    assert glob[2] == 1 and glob[3] == 11 and glob[1] == sum(100 + 3 * c for c in glob[0])
+    for flag, first in ((FLAG_LOW, 14), (FLAG_MEDIUM, 4), (FLAG_HIGH_NB, 4), (FLAG_FORCED, 4)):
+        kept = suppress(samples, flag, 0, Suppression(mode=3, normal=140, minimal=110))[0]
+        assert kept == list(range(first, 25)), (flag, kept)
+    # a peak equal to the threshold is not kept
+    assert suppress([[110] * 6] * 25, FLAG_MEDIUM, 0, Suppression(mode=2, normal=140, minimal=110))[0] == []
+
+    links = [LinkResult(status=CLOSE_OK, kept_sum=1000, forced=2, others=3) for _ in range(31)]
+    links.append(LinkResult(status=CLOSE_ERROR, kept_sum=99999, forced=9, others=9))
+    decision = decide(links, pedestal=100, threshold_loss=7, low=20000, high=30000, enabled=True)
+    assert decision.energy == 31 * (1000 - 200 + 21) and decision.incomplete and not decision.reject
+    assert decision.forced == 62 and decision.others == 93 and decision.above_min and not decision.above_max
+    assert decide(links[:31], 5000, 0, 0, 1, True).energy == 0
+    assert decide(links[:31], 0, 0, 10**6, 10**7, True).reject
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def packet_checks(dut):
+    """Missing, mismatch, truncation followed by a good packet, CRC, length, timeout and resync."""
+    link = ReadoutLink(3)
+    a, b, c = slot(10, 100), slot(11, 200), slot(12, 300)
+    for s in (a, b, c):
+        link.open_slot(s)
+    cycle = feed(link, 50, [0x123])
+    assert link.counters.stray_words == 1
+    cycle = feed(link, cycle, packet(11, 200, QUIET))
+    assert a.result[3][0].status == CLOSE_MISSING and b.result[3][0].status == CLOSE_OK
+    assert link.counters.missing == 1
+    cycle = feed(link, cycle, packet(12, 301, QUIET))
+    assert link.counters.header_mismatch == 1 and 3 not in c.result
+    truncated_packet = packet(12, 300, QUIET)[:40]
+    cycle = feed(link, cycle, truncated_packet)
+    d = slot(13, 400)
+    link.open_slot(d)
+    cycle = feed(link, cycle, packet(13, 400, QUIET))
+    assert c.result[3][0].status == CLOSE_ERROR and link.counters.length == 1
+    assert d.result[3][0].status == CLOSE_OK, "the packet after a truncated one must fill its slot"
+
+    e, f = slot(14, 1), slot(15, 2)
+    link.open_slot(e)
+    link.open_slot(f)
+    bad = packet(14, 1, QUIET)
+    bad[10] ^= 1
+    cycle = feed(link, cycle, bad)
+    assert e.result[3][0].status == CLOSE_ERROR and link.counters.crc == 1
+    wrong_length = packet(15, 2, QUIET, length=74)
+    cycle = feed(link, cycle, wrong_length)
+    assert f.result[3][0].status == CLOSE_ERROR and link.counters.length == 2
+
+    g = slot(16, 3, timeout=cycle + 100)
+    link.open_slot(g)
+    link.expire(cycle + 100)
+    assert g.result[3] == (g.result[3][0], cycle + 100) and g.result[3][0].status == CLOSE_TIMEOUT
+
+    # a trailer before word 77 ends the packet, and the words after it are outside
+    k = slot(20, 5)
+    link.open_slot(k)
+    early = packet(20, 5, QUIET)
+    cycle = feed(link, cycle, early[:30] + [early[77]] + early[31:40])
+    assert k.result[3][0].status == CLOSE_ERROR and link.counters.length == 3
+    assert link.counters.stray_words == 1 + 9
+
+    # the rest of a packet dropped by a resync is neither stray nor counted
+    m = slot(21, 6)
+    link.open_slot(m)
+    cycle = feed(link, cycle, packet(21, 6, QUIET)[:50])
+    link.resync(cycle)
+    cycle = feed(link, cycle, packet(21, 6, QUIET)[50:])
+    assert link.counters.stray_words == 10 and 3 not in m.result
+
+    # two resyncs: an old packet whose number matches a new slot differs in bunch
+    link.resync(cycle + 200)
+    h = slot(1, 50)
+    link.open_slot(h)
+    cycle = feed(link, cycle + 300, packet(1, 49, QUIET))
+    assert 3 not in h.result and link.counters.header_mismatch == 2
+    cycle = feed(link, cycle, packet(1, 50, QUIET))
+    assert h.result[3][0].status == CLOSE_OK
+
+
+def fake_frame(capture, xing, bunch, high_tower=None):
+    classes = [0] * 32
+    if high_tower is not None:
+        classes[high_tower] = 2
+    out = OutputFrame(bunch=bunch, bc0_tag=bunch == 0, cet=[xing & 0xFF] * 32, fine_grain=[0] * 32,
+                      tower_error=[0] * 32, quadrant=[1, 2, 3, 4], total=10, above_min=True, above_max=False,
+                      in_window=True)
+    return SimpleNamespace(capture=capture, xing=xing, bunch=bunch, bc0_tag=bunch == 0, frame=out,
+                           classes=classes)
+
+
+def timeline(commands, count):
+    crossings, frames = [], []
+    for index in range(count):
+        start = 1000 + 8 * index
+        crossings.append(Crossing(start, index, index % 64, index // 64, commands.get(index, 0)))
+        frames.append(fake_frame(start + 2, index, index % 64, high_tower=index % 32))
+    return crossings, frames
+
+
+def observed_stream(expected, first_cycle, spacing=4):
+    """Fragments seen one after another, each beat one cycle."""
+    result, cycle = [], first_cycle
+    for beats in expected:
+        result.append(Fragment(beats, first_valid=cycle, first_taken=cycle, last_taken=cycle + len(beats) - 1))
+        cycle += len(beats) + spacing
+    return result
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def events_and_overflow(dut):
+    """Stale records after reset, consecutive numbers, L1A FIFO overflow into lost fragments, resync flush."""
+    commands = {i: L1A for i in range(20, 120, 1)}
+    commands[150] = RESYNC | L1A
+    crossings, frames = timeline(commands, 400)
+    registers = RegisterTimeline([ApbAccess(900, True, 0x0400, 10)], [c.start for c in crossings if c.bunch == 0],
+                                 [(0, 10)])
+    # nothing leaves the stream until the resync: 64 entries, then lost L1As
+    pending = [fragment(n, LOST) for n in range(64, 100)]
+    model = ReadoutModel(crossings, frames, registers, [dict() for _ in range(32)], resets=[(0, 10)],
+                         observed=[], end=5000).run()
+    events = model.events
+    assert [e.number for e in events[:100]] == list(range(100))
+    assert [e.kind for e in events[:9]] == [NORMAL] * 8 + [EMPTY], "no packets, so the slots stay open"
+    assert all(e.kind != LOST for e in events[:64])
+    assert all(e.kind == LOST for e in events[64:100]), [e.kind for e in events[60:70]]
+    assert all(e.resolved == "flushed" for e in events[:100])
+    assert events[100].number == 0 and events[100].kind == NORMAL
+    assert model.counters.lost == 36
+    assert pending[0] != fragment(64, FLUSHED)
+
+    # records: crossings before the latency reach back past reset and are stale
+    early = ReadoutModel(crossings, frames, RegisterTimeline([ApbAccess(900, True, 0x0400, 30)], [], [(0, 10)]),
+                         [dict() for _ in range(32)], resets=[(0, 10)], end=5000).run()
+    first = early.events[0]
+    assert first.record.status == PRIM_BAD | FLAG_BAD and first.record.flags == [FLAG_FORCED] * 32
+    later = [e for e in early.events if e.crossing.xing >= 31][0]
+    assert later.record.status == 0 and later.record.cet[0] == later.crossing.xing - 30
+
+    # a sent stream: every fragment whole, each L1A normal, ECR restarts numbering
+    commands = {10: L1A, 14: L1A, 18: ECR | L1A, 22: L1A}
+    crossings, frames = timeline(commands, 60)
+    model = ReadoutModel(crossings, frames, RegisterTimeline([], [], [(0, 10)]), [dict() for _ in range(32)],
+                         resets=[(0, 10)], end=3000).run()
+    assert [e.number for e in model.events] == [0, 1, 0, 1]
+    assert srp_flags([0] * 9 + [2] + [1] * 22, [0] * 32)[:12] == [2, 2, 2, 0, 0, 0, 0, 0, 2, 2, 2, 1]
+    assert srp_flags([0] * 32, [0] * 31 + [1])[22:24] == [FLAG_FORCED, FLAG_FORCED]
+    buffer = LatencyBuffer(frames)
+    assert buffer.read(5, 2000, 0).xing == 5 and buffer.read(5, 2000, 1500) is None
