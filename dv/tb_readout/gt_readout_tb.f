@@ -1,4 +1,5 @@
 -F ../../rtl/gt_top.f
++incdir+../tb
 ../models/gt_rl_fe_model.sv
 ../models/gt_timing_rx_model.sv
 gt_axis_sink.sv

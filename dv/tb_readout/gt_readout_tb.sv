@@ -88,123 +88,16 @@ module gt_readout_tb
       .fc_strobe (fc_strobe)
   );
 
-  // register bus, driven by the test
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [15:0] paddr = '0;
-  logic [31:0] pwdata = '0;
-  logic [3:0] pstrb = '0;
-  logic [2:0] pprot = '0;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic irq;
-
-  // outputs
-  logic [NUM_LANES-1:0][LINK_WORD_W-1:0] tt_data;
-  logic [NUM_LANES-1:0] tt_valid;
-  logic [127:0] m_axis_tdata;
-  logic [15:0] m_axis_tkeep;
-  logic m_axis_tlast;
-  logic m_axis_tvalid;
-  logic m_axis_tready;
-  logic [2:0] throttle;
-
   // stream sink, set by the test
   logic [1:0] sink_mode = 2'd0;
   logic [6:0] sink_stall_percent = '0;
   logic [31:0] sink_seed = 32'h1;
   logic sink_seed_load = 1'b0;
 
-  // halo ports: inputs idle, outputs open
-  logic [NUM_HALO_PORTS-1:0] halo_out_valid;
-  logic [NUM_HALO_PORTS-1:0][BUNCH_W-1:0] halo_out_stamp;
-  wire [NUM_HALO_PORTS-1:0][HALO_EDGE_MAX-1:0] halo_out_edge;
-  assign halo_out_edge[HALO_NE][HALO_EDGE_MAX-1:1] = '0;
-  assign halo_out_edge[HALO_SE][HALO_EDGE_MAX-1:1] = '0;
-  assign halo_out_edge[HALO_SW][HALO_EDGE_MAX-1:1] = '0;
-  assign halo_out_edge[HALO_NW][HALO_EDGE_MAX-1:1] = '0;
-  assign halo_out_edge[HALO_E][HALO_EDGE_MAX-1:HALO_EDGE_EW] = '0;
-  assign halo_out_edge[HALO_W][HALO_EDGE_MAX-1:HALO_EDGE_EW] = '0;
+  logic m_axis_tready;
 
-  gt_top u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .tl_data_i          (tl_data),
-      .tl_valid_i         (tl_valid),
-      .rl_data_i          (rl_data),
-      .rl_valid_i         (rl_valid),
-      .fc_cmd_i           (fc_cmd),
-      .fc_strobe_i        (fc_strobe),
-      .halo_n_in_valid_i  (1'b0),
-      .halo_n_in_stamp_i  ('0),
-      .halo_n_in_edge_i   ('0),
-      .halo_ne_in_valid_i (1'b0),
-      .halo_ne_in_stamp_i ('0),
-      .halo_ne_in_edge_i  ('0),
-      .halo_e_in_valid_i  (1'b0),
-      .halo_e_in_stamp_i  ('0),
-      .halo_e_in_edge_i   ('0),
-      .halo_se_in_valid_i (1'b0),
-      .halo_se_in_stamp_i ('0),
-      .halo_se_in_edge_i  ('0),
-      .halo_s_in_valid_i  (1'b0),
-      .halo_s_in_stamp_i  ('0),
-      .halo_s_in_edge_i   ('0),
-      .halo_sw_in_valid_i (1'b0),
-      .halo_sw_in_stamp_i ('0),
-      .halo_sw_in_edge_i  ('0),
-      .halo_w_in_valid_i  (1'b0),
-      .halo_w_in_stamp_i  ('0),
-      .halo_w_in_edge_i   ('0),
-      .halo_nw_in_valid_i (1'b0),
-      .halo_nw_in_stamp_i ('0),
-      .halo_nw_in_edge_i  ('0),
-      .halo_n_out_valid_o (halo_out_valid[HALO_N]),
-      .halo_n_out_stamp_o (halo_out_stamp[HALO_N]),
-      .halo_n_out_edge_o  (halo_out_edge[HALO_N]),
-      .halo_ne_out_valid_o(halo_out_valid[HALO_NE]),
-      .halo_ne_out_stamp_o(halo_out_stamp[HALO_NE]),
-      .halo_ne_out_edge_o (halo_out_edge[HALO_NE][0]),
-      .halo_e_out_valid_o (halo_out_valid[HALO_E]),
-      .halo_e_out_stamp_o (halo_out_stamp[HALO_E]),
-      .halo_e_out_edge_o  (halo_out_edge[HALO_E][HALO_EDGE_EW-1:0]),
-      .halo_se_out_valid_o(halo_out_valid[HALO_SE]),
-      .halo_se_out_stamp_o(halo_out_stamp[HALO_SE]),
-      .halo_se_out_edge_o (halo_out_edge[HALO_SE][0]),
-      .halo_s_out_valid_o (halo_out_valid[HALO_S]),
-      .halo_s_out_stamp_o (halo_out_stamp[HALO_S]),
-      .halo_s_out_edge_o  (halo_out_edge[HALO_S]),
-      .halo_sw_out_valid_o(halo_out_valid[HALO_SW]),
-      .halo_sw_out_stamp_o(halo_out_stamp[HALO_SW]),
-      .halo_sw_out_edge_o (halo_out_edge[HALO_SW][0]),
-      .halo_w_out_valid_o (halo_out_valid[HALO_W]),
-      .halo_w_out_stamp_o (halo_out_stamp[HALO_W]),
-      .halo_w_out_edge_o  (halo_out_edge[HALO_W][HALO_EDGE_EW-1:0]),
-      .halo_nw_out_valid_o(halo_out_valid[HALO_NW]),
-      .halo_nw_out_stamp_o(halo_out_stamp[HALO_NW]),
-      .halo_nw_out_edge_o (halo_out_edge[HALO_NW][0]),
-      .tt_data_o          (tt_data),
-      .tt_valid_o         (tt_valid),
-      .m_axis_tdata       (m_axis_tdata),
-      .m_axis_tkeep       (m_axis_tkeep),
-      .m_axis_tlast       (m_axis_tlast),
-      .m_axis_tvalid      (m_axis_tvalid),
-      .m_axis_tready      (m_axis_tready),
-      .throttle_o         (throttle),
-      .psel               (psel),
-      .penable            (penable),
-      .pwrite             (pwrite),
-      .paddr              (paddr),
-      .pwdata             (pwdata),
-      .pstrb              (pstrb),
-      .pprot              (pprot),
-      .prdata             (prdata),
-      .pready             (pready),
-      .pslverr            (pslverr),
-      .irq_o              (irq)
-  );
+`include "gt_top_hookup.svh"
+
   gt_axis_sink u_sink (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,0 +1,361 @@
+Event-slot protocol
+===================
+
+Every L1A produces exactly one fragment, in L1A order, carrying the event number that the L1A was given. Between the L1A and its fragment an event passes through the L1A FIFO and the slot ring of gt_l1b, the 32 readout inputs (gt_rin), the four block builders and the readout energy filter, and the output handler of gt_evb. This section states the rules that those units follow towards each other. The rules were model-checked in Murphi with rumur before the RTL of gt_rin and gt_evb was written. They are stated here as the models checked them, and the last part of this section lists what the models leave out. The models are in ``model/`` and are run by ``make -C model``.
+
+Events and slots
+----------------
+
+An L1A first takes the next event number. It then becomes one of three kinds of event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition when the L1A is applied
+     - Kind
+     - What it holds
+   * - a slot is free and the throttle is below BUSY
+     - normal
+     - an L1A FIFO entry and the next slot of the ring
+   * - no slot is free, or the throttle is BUSY or higher
+     - empty
+     - an L1A FIFO entry
+   * - the L1A FIFO is full
+     - lost
+     - one count in the lost count beside the newest entry, and the state goes to FULL
+
+A normal event broadcasts its slot index, event number and bunch to every gt_rin, which opens that slot. Slots are allocated and released in ring order. The filter decides events in ring order, one at a time, and its decisions enter a queue in event order that the output handler reads. The fill of the L1A FIFO that decides whether an L1A is lost is the fill at the start of the cycle, after any resync of that cycle and before the output handler's pop in the same cycle.
+
+Packet matching
+---------------
+
+The front end sends one packet per L1A in order, including empty and lost events. A gt_rin compares the event number and bunch of each header with every slot that is open on its link. A slot is open on a link from its broadcast until that link closes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - State of the link
+     - Outcome
+   * - header matching the oldest open slot
+     - idle
+     - the slot is filled
+   * - header matching a younger open slot
+     - idle
+     - every older open slot is closed as missing, then the younger slot is filled
+   * - header matching no open slot (empty, lost, flushed or late event, or a corrupted number)
+     - idle
+     - the packet is discarded and counted
+   * - any header
+     - filling a slot
+     - the slot is closed with a length error, then the header is matched as above
+   * - trailer with a good length and CRC
+     - filling a slot
+     - the slot is closed good
+   * - trailer with a length or CRC error
+     - filling a slot
+     - the slot is closed with an error
+   * - the rest of a packet that was discarded, dropped or ended by a timeout
+     - idle
+     - discarded
+   * - other words outside a packet
+     - idle
+     - discarded and counted
+   * - timeout of the oldest slot not closed on every link
+     - open or filling that slot
+     - the slot is closed as timed out on each such link, and a link that was filling it drops the rest of the packet
+   * - resync
+     - filling a slot
+     - the packet is dropped and the rest of it is discarded
+
+A link writes its derandomizer only in the slot it is filling, so a timeout must stop the writes of a packet in progress. A header and a timeout of the same slot in one cycle may be applied in either order, and both orders are correct.
+
+Building, filtering and release
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rule
+   * - builder
+     - takes events in ring order and starts an event once its own links have closed the slot
+   * - builder
+     - publishes a block only after the filter has passed its event, so a rejected block is never visible
+   * - builder
+     - on a reject, rewinds the block it is writing or skips an event it has not started
+   * - filter
+     - decides an event only when all 32 links have closed its slot
+   * - filter
+     - passes an event with any link closed as missing, timed out or in error, and marks it incomplete
+   * - filter
+     - rejects only a complete event, only when the filter is enabled and the event is out of window
+   * - slot table
+     - releases the oldest slot when every builder has passed its event (published or dropped) and the filter has decided it
+
+The slot table keeps its own event number and bunch for each slot and does not refer to the L1A FIFO. The release does not wait for the output handler. A normal fragment always leaves after its slot has been released, because it waits for every block, but a reject fragment can leave while the builders still hold the slot.
+
+Output order
+------------
+
+The output handler follows the L1A order. For each event it sends one fragment, whose header carries the event number and type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Next event
+     - Fragment
+     - Sent when
+   * - normal, passed
+     - normal, with the trigger, flag and four data blocks
+     - the decision is passed and all four blocks are complete
+   * - normal, rejected
+     - reject, two beats
+     - the decision is reject
+   * - empty
+     - empty, two beats
+     - at once
+   * - lost
+     - lost, two beats
+     - after the entry that carries its count
+   * - pending at a resync
+     - flushed, two beats
+     - at once, ahead of every later event
+
+The handler can start the next fragment in the cycle in which the trailer of the previous one is taken. A fragment belongs to its event from its header beat onwards.
+
+Run queue
+---------
+
+Lost and flushed events have no L1A FIFO entry, so their event numbers are kept in a run queue. A run is a first event number and a count of consecutive L1As. Every pending L1A belongs to exactly one run, in L1A order, whether it holds an L1A FIFO entry or not. Keeping all pending L1As in runs means that a resync needs no search of the L1A FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Run queue action
+   * - L1A with no resync or event-counter reset since the previous L1A
+     - the count of the newest run is incremented
+   * - first L1A after reset, resync or event-counter reset
+     - a new run is started with this L1A
+   * - resync
+     - every run is marked flushed
+   * - fragment selected by the output handler
+     - one event is taken from the oldest run, whose first number is incremented
+   * - new run needed while the queue is full, second run flushed
+     - the two oldest runs are merged and marked renumbered, then the new run is started
+   * - new run needed while the queue is full, second run not flushed
+     - the L1A joins the newest run, which is marked renumbered
+
+Because a new run only starts after a reset, a resync or an event-counter reset, every run except the oldest starts at event 0, so the hardware stores one first event number (that of the oldest run) and a count, a flushed bit and a renumbered bit per run. Flushed runs always precede unflushed runs. An unflushed run gives, in order, the fragments of its L1A FIFO entries, each followed by the lost fragments counted beside it.
+
+The run queue has 16 entries, and the throttle is FULL while it is full. No depth is enough on its own, because repeated resyncs or event-counter resets while the output is held can start any number of runs (counterexamples 2 and 3). When the queue cannot take a new run, two runs are merged. This keeps exactly one fragment per L1A in L1A order, but the merged run no longer knows where its event numbers restart. Normal, reject and empty fragments always take their number from their L1A FIFO entry and stay exact. Lost and flushed fragments from a renumbered run carry the renumbered flag in their header, and their event number is then not meaningful. A merge needs 16 resyncs or event-counter resets, each followed by an L1A, while events from before the first of them are still pending.
+
+Resync and event-counter reset
+------------------------------
+
+A resync clears the readout path and restarts the event numbers.
+
+* Every pending event becomes part of a flushed run, the L1A FIFO, its lost counts and the decision queue are cleared, and the throttle returns to READY unless the run queue is full.
+* The builders abort, and the slots and block FIFOs are cleared.
+* Each gt_rin drops the packet in progress.
+* The next event number is 0.
+* The fragment in transmission keeps its place. The beat that is presented stays unchanged until it is taken, as AXI4-Stream requires, and a trailer marked truncated follows it. A fragment whose trailer is already presented ends normally.
+
+An event-counter reset sets the next event number to 0 and makes the next L1A start a new run. It changes nothing else.
+
+Within one cycle the following order applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - 1
+     - resync
+   * - 2
+     - event-counter reset
+   * - 3
+     - the L1A FIFO fill seen by an L1A is sampled
+   * - 4
+     - output handshake
+   * - 5
+     - output handler selects the next fragment
+   * - 6
+     - L1A, which is event 0 after a resync or an event-counter reset in the same cycle
+   * - 7
+     - filter decision and block completion, which are dropped in a resync cycle
+
+Packet words that arrive in a resync cycle are compared with the cleared slot table. A packet can never belong to an L1A of its own crossing, so the broadcast of that L1A is not compared with it.
+
+Messages that must never arrive
+-------------------------------
+
+The model of the messages treats each of the following as an error, and none of them was reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Receiver state in which it is an error
+   * - slot broadcast
+     - the derandomizer slot is not free, or the link is still writing it
+   * - close from a gt_rin to its builder and the filter
+     - the slot is free, already closed on that link, passed by the builder or decided
+   * - decision
+     - a link has not closed the slot, the event is already decided, or a builder has already passed it
+   * - packet header
+     - the matched slot is not open on that link
+   * - block publish
+     - the event is not passed, or the block FIFO is full
+   * - builder pass
+     - the event is undecided or already passed by that builder
+   * - release
+     - a link has not closed the slot or is writing it
+   * - fragment header
+     - no L1A is pending, the event number differs, or a block belongs to another event
+   * - change of the presented beat
+     - the beat has not been taken
+   * - decision or block completion in the output model
+     - no event waits for it
+
+Models
+------
+
+The protocol is checked as two models, because one model of every unit did not finish in five minutes. ``model/event_protocol.m`` is the model of the messages between the slot ring, the readout inputs, the builders, the filter and the output handler. Each step of a unit is one atomic rule, and every interleaving is explored. ``model/event_output.m`` models the L1A FIFO, the decision queue, the run queue and the output handler cycle by cycle, with one rule per clock cycle chosen over every combination of fast command, tready and answer from the slot side.
+
+The two models meet at the decision queue and the block FIFOs. The message model proves that decisions arrive in event order, that blocks are published only for passed events and in event order, and that every normal event is eventually decided and has its blocks complete. The output model assumes exactly this of the slot side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - event_protocol
+     - event_output
+   * - links, each with its own builder
+     - 2
+     - not modeled
+   * - slots
+     - 3
+     - 3
+   * - L1A FIFO entries
+     - not modeled
+     - 4, BUSY from 3
+   * - run queue entries
+     - not modeled
+     - 2
+   * - L1As in flight
+     - 4 with a packet or fragment outstanding
+     - 6 without an accepted fragment header
+   * - L1As between two resets of the event number
+     - not modeled, events are matched by identity
+     - 3
+
+The properties checked are the following.
+
+* Every L1A gives exactly one fragment, in order, with its own event number, and the pending L1As always equal the events held in the run queue and the fragment register.
+* A slot is owned by at most one event, a free slot is free in every derandomizer, and a link writes only the slot it fills.
+* Blocks wait in event order and only for passed events, and a normal fragment takes the blocks of its own event.
+* The presented beat does not change under backpressure.
+* Nothing deadlocks. In every state that has not drained, a drain step is possible without further fast commands: a packet, a timeout, a decision, a block or a fragment in the message model, and a cycle with a ready output and the slot side answering in the output model. In the output model every such cycle also lowers a measure of the outstanding work, so draining always ends. In the message model this follows from the rules and is not checked, because each drain step moves a front end, a link, the filter, a builder or the output handler forward and only an L1A or a resync moves one back.
+
+Cover points show that the models reach all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held, lost, reject, flushed and truncated fragments, a renumbered fragment, flush runs of two resyncs, and lost L1As on both sides of an event-counter reset.
+
+Results of ``make -C model``, which took 71 s in all on an 8-core machine that other jobs were loading to a load average of about 18:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Run time
+     - Result
+   * - event_protocol
+     - 783,765
+     - 7,302,975
+     - 25 s
+     - no error, every cover point reached
+   * - event_output
+     - 531,061
+     - 6,994,928
+     - 31 s
+     - no error, every cover point reached
+
+The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. A single run of event_protocol with 5 L1As in flight explored 3,664,941 states in 54 s, using 405 s of processor time, without an error. That size is not kept in the make target, because it can exceed five minutes on a loaded machine.
+
+What the models leave out
+-------------------------
+
+* The data. Samples, zero suppression, sums, CRC values and block contents are not modeled. A corrupted event number with a good CRC that matches a younger open slot closes the own slot as missing and fills the younger slot with the wrong data. The protocol stays in step, but the data error is not detected.
+* The event number and bunch of a packet. The message model matches a packet on its event, assuming that no two events in flight share both event number and bunch. The wrap of the 24-bit event number is not modeled.
+* The kind of a bad close. Missing, timed-out, CRC and length errors behave the same in the protocol and are modeled as one bad state. Only the per-link status in the block header differs.
+* Builder timing. Abort and skip are the same step, a builder owns one link, blocks have no length, and a block FIFO never fills, so the stall at 1,024 beats is not modeled. A slot is released in the same step as its last pass or decision.
+* In the output model, the slot side is reduced to decisions and block completions in event order, the slots in use are counted from undecided and unfinished passed events, and the throttle is BUSY only from L1A FIFO fill, FULL and the run queue. A fast command may arrive in any cycle, not only once per crossing, which includes every real timing. A normal fragment has one body beat.
+* Orbit, BC0, out-of-sync and the latency buffer read.
+
+Counterexamples
+---------------
+
+Each counterexample below is to be an RTL test. The stimulus is given at the model's sizes and is scaled to 8 slots, a 64-entry L1A FIFO and a 16-entry run queue for the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Stimulus
+     - What failed
+     - Rule change
+   * - 1
+     - One L1A with a free slot. Both links deliver good packets, the filter rejects, and the output is ready at once while the builders have not yet dropped the block.
+     - The reject fragment left and its L1A FIFO entry was freed while the builders still held the slot, which the model had tied to that entry.
+     - The slot table holds its own event number and bunch, and release depends only on the builders and the filter, never on the output handler.
+   * - 2
+     - With the run queue one deeper than the L1A FIFO (3 and 2), tready held low: L1A, then event-counter reset with L1A three times. The first pair fills the L1A FIFO, and the L1As of the last two pairs are lost.
+     - The run queue overflowed. An L1A lost after an event-counter reset starts a run that holds no L1A FIFO entry, so runs are not bounded by L1A FIFO entries.
+     - Full run queue forces FULL, and a further run merges two runs and marks them renumbered.
+   * - 3
+     - Same sizes, no event-counter reset: L1A, resync, L1A with one beat taken, then resync with L1A three times with tready held low.
+     - The run queue overflowed with an almost empty L1A FIFO, because each resync frees the FIFO but keeps a flushed run.
+     - As for counterexample 2.
+
+Each of the following rules was removed from a model once, and the model then failed with the stated property. These sequences are RTL tests of the rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Stimulus
+     - What failed
+   * - a timeout ends the packet in progress on its slot
+     - two L1As with free slots, a header on one link for the first, then a timeout of that slot before the trailer
+     - a link writes only the slot it fills
+   * - a resync drops the packet in progress
+     - two L1As with free slots, a header on one link, then a resync
+     - a link writes only the slot it fills
+   * - a header matches only an open slot
+     - two L1As with free slots, then on one link a first packet carrying the second event's number followed by the real packet of the second event
+     - packet written into a slot that is not open on its link
+   * - a resync keeps the presented beat
+     - one L1A with a free slot, rejected by the filter, then a resync while the header of its reject fragment is presented and tready is low
+     - beat changed under backpressure
+   * - an event-counter reset ends the newest run
+     - L1A, then event-counter reset with L1A, with tready low
+     - the L1A FIFO and the run queue disagree on the event number
+   * - a resync clears the lost count that the output handler has taken over
+     - the L1A FIFO filled with tready low and one more L1A lost, the entry that carries the lost count selected, then a resync before the lost fragment
+     - the unflushed runs no longer cover the L1A FIFO and lost counts
+   * - a reject fragment waits for no block
+     - a rejected normal event at the head of the L1A FIFO with a ready output
+     - the pending events did not drain
+
+Differences from the RTL
+------------------------
+
+The RTL of gt_l1b follows :doc:`interface`, which is stricter than the rules above in the following points. The output model has not been rerun with these rules.
+
+* After one lost L1A, every L1A is lost until the next resync. The models lose an L1A only while the L1A FIFO is full.
+* While the throttle is FULL an event-counter reset is deferred to the next resync. Lost fragments after such a reset keep numbers that continue from before it, while the front ends restart at 0, and nothing in the fragment flags this.
+* Lost events are held in the run queue after the FIFO entries, rather than as a lost count beside the newest entry.
+* Taking an L1A FIFO entry rebases the first number of the oldest run on the entry's own number.
+* A full run queue does not force the throttle to FULL. The merge rule applies as stated.
