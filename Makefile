@@ -52,7 +52,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test elab mutants model regs clean
+.PHONY: all lint test elab mutants mutant-proofs model regs clean
 all: lint test elab
 
 lint:
@@ -81,6 +81,10 @@ test:
 MUTANT_UNITS ?=
 mutants:
 	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)"
+
+# survivors of the mutant table proved equivalent, listed in dv/mutants/proven.tsv
+mutant-proofs:
+	python3 dv/mutants/prove.py
 
 model:
 	$(MAKE) -C model

@@ -121,6 +121,7 @@ def main():
     parser.add_argument("--ids", default="", help="row ids, comma separated")
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
+    parser.add_argument("--proven", type=Path, default=HERE / "proven.tsv")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(), help="rows in parallel")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per row")
     parser.add_argument("--mark", action="store_true",
@@ -133,6 +134,8 @@ def main():
     waivers = {w["id"]: w["reason"] for w in read_tsv(args.waivers)} if args.waivers.exists() else {}
     if len(waivers) > MAX_WAIVERS or not all(reason.strip() for reason in waivers.values()):
         sys.exit(f"run.py: at most {MAX_WAIVERS} waivers, each with a reason")
+    proven = read_tsv(args.proven) if args.proven.exists() else []
+    proven = {p["id"] for p in proven if p["result"] == "proved"}
 
     units = set(args.units.replace(",", " ").split())
     ids = set(filter(None, args.ids.split(",")))
@@ -160,13 +163,19 @@ def main():
                 result, detail, line = "not run", repr(error), None
             if line and str(line) != row["line"]:
                 detail += f", line now {line}"
-            waived = result == "survived" and row["id"] in waivers
-            shown = f"{result}, waived" if waived else result
+            proved = result == "survived" and row["id"] in proven
+            waived = result == "survived" and not proved and row["id"] in waivers
+            shown = result
+            if proved:
+                shown += ", proved equivalent"
+            elif waived:
+                shown += ", waived"
             print(f"{row['id']:5} {row['unit']:4} {row['file']}:{row['line']} {shown} ({detail})",
                   flush=True)
             results.append(dict(id=row["id"], unit=row["unit"], file=row["file"],
                                 line=row["line"], test=row["test"], result=result,
-                                waived="yes" if waived else "", detail=detail))
+                                waived="yes" if waived else "", proved="yes" if proved else "",
+                                detail=detail))
             if args.mark and result in ("not built", "line gone"):
                 row["status"] = result
             elif args.mark and line and str(line) != row["line"]:
@@ -182,7 +191,7 @@ def main():
     counts = {}
     for result in results:
         counts[result["result"]] = counts.get(result["result"], 0) + 1
-    failing = [r for r in results if r["result"] != "killed" and not r["waived"]]
+    failing = [r for r in results if r["result"] != "killed" and not r["waived"] and not r["proved"]]
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"{len(results)} mutants: {summary}, {len(failing)} failing")
     return 1 if failing else 0

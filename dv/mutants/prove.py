@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Prove the rows of dv/mutants/proven.tsv equivalent with eqy, each on a copy of rtl/."""
+
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+from run import BUILD, HERE, ROOT, locate, read_tsv
+
+
+def outcome(workdir):
+    """proved, not equivalent or undecided, from the last strategy run on each partition."""
+    targets = workdir / "summary_targets.list"
+    if not targets.exists():
+        return "error"
+    statuses = []
+    for line in targets.read_text().split():
+        status = workdir / line
+        statuses.append(status.read_text().split()[0] if status.exists() else "ERROR")
+    if statuses and all(status == "PASS" for status in statuses):
+        return "proved"
+    if "FAIL" in statuses:
+        return "not equivalent"
+    if "ERROR" in statuses:
+        return "error"
+    return "undecided"
+
+
+def prove(entry, row, jobs, timeout):
+    folder = BUILD / "proofs" / entry["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+
+    # gold is the product tree, gate a copy of rtl/ that holds the fault
+    (folder / "gold").mkdir(parents=True)
+    for name in ("rtl", "dv"):
+        (folder / "gold" / name).symlink_to(ROOT / name)
+    shutil.copytree(ROOT / "rtl", folder / "gate" / "rtl")
+
+    target = folder / "gate" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return "line gone", 0.0
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(ROOT / entry["proof"])]
+    start = time.monotonic()
+    with open(folder / "eqy.log", "w") as log:
+        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "undecided, timed out", time.monotonic() - start
+    return outcome(folder / "work"), time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--ids", default="", help="row ids, comma separated")
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--proven", type=Path, default=HERE / "proven.tsv")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(), help="eqy jobs")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per proof")
+    args = parser.parse_args()
+
+    rows = {row["id"]: row for row in read_tsv(args.table)}
+    entries = read_tsv(args.proven)
+    ids = set(filter(None, args.ids.split(",")))
+    selected = [entry for entry in entries if not ids or entry["id"] in ids]
+    if not selected:
+        print("prove.py: no row selected")
+        return 1
+
+    results = []
+    for entry in selected:
+        row = rows.get(entry["id"])
+        if row is None or row.get("status"):
+            result, seconds = "not in the table", 0.0
+        else:
+            result, seconds = prove(entry, row, max(1, args.jobs), args.timeout)
+        print(f"{entry['id']:5} {entry['proof']} {result} ({seconds:.0f} s)", flush=True)
+        results.append(dict(id=entry["id"], proof=entry["proof"], result=result,
+                            seconds=f"{seconds:.0f}"))
+
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "proofs.tsv", "w") as out:
+        out.write("id\tproof\tresult\tseconds\n")
+        for result in results:
+            out.write("\t".join(result.values()) + "\n")
+
+    # a row recorded as anything but proved fails as well
+    failing = [result for result, entry in zip(results, selected)
+               if result["result"] != "proved" or entry["result"] != "proved"]
+    print(f"{len(results)} proofs, {len(results) - len(failing)} proved, {len(failing)} failing")
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -38,11 +38,12 @@ make lint     # Verilator -Wall and slang on every shipped build
 make test     # self-checking unit and top-level tests
 make elab     # synthesis read of every build: no latch, loop, undriven or multiply driven net
 make mutants  # deliberate one-line test bugs, each run against the test that should catch it
+make mutant-proofs  # equivalence proofs of the mutants that no test can catch
 make model    # Murphi model of the event-slot protocol (outside CI)
 make regs     # regenerate the register package, C header and register manual
 ```
 
-CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab`, `make test` and `make mutants`.
+CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab mutant-proofs mutants` and then `make test`.
 
 ## Measured results
 
@@ -55,6 +56,8 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 | output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 44 beats | same |
 | stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 89 beats | same |
 | suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact | same |
+| mutants | every row killed or proved equivalent, at most two waived | 26 of 30 killed by their tests, 4 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
+| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765 and 531,061 states, no violation, 25 s and 31 s | `make model` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
 Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
@@ -63,5 +66,6 @@ Every fragment of every top-level readout run is compared beat for beat with the
 
 - The run queue of lost and flushed events holds 16 runs. A new run starts at every resync or event-counter reset that finds events still pending. If a seventeenth run is needed, the two oldest flushed runs merge (or the L1A joins the newest run), and the lost or flushed fragments of the merged run carry consecutive rather than exact event numbers. Normal and empty fragments always keep their own numbers.
 - With an orbit length that is not a multiple of 16, halo ring entries of the last `N mod 16` bunches of an orbit are shared with bunches 0 onward, and when that remainder is below the halo deadline one crossing of each pair is counted missing and its edge towers are forced. This widens readout and never narrows it.
+- The Murphi output model checks slightly looser lost-L1A rules than the RTL follows (every L1A lost until resync after one loss, event-counter reset deferred while FULL). The differences are listed in doc/event_protocol.rst, and the output model has not been rerun with the RTL's rules. A full run queue does not force the throttle to FULL.
 - The port `csr_rin_timeout` of the readout input is unused, because slot timeouts are generated centrally in the latency buffer.
-- Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet. The unit synthesis figures quoted in reviews are estimates from single-unit runs.
+- Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
