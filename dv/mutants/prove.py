@@ -14,14 +14,15 @@ from run import BUILD, HERE, ROOT, locate, read_tsv
 
 
 def outcome(workdir):
-    """proved, not equivalent or undecided, from the last strategy run on each partition."""
+    """Result of one eqy run, from the last strategy tried on each partition."""
     targets = workdir / "summary_targets.list"
     if not targets.exists():
         return "error"
     statuses = []
     for line in targets.read_text().split():
         status = workdir / line
-        statuses.append(status.read_text().split()[0] if status.exists() else "ERROR")
+        words = status.read_text().split() if status.exists() else []
+        statuses.append(words[0] if words else "ERROR")
     if statuses and all(status == "PASS" for status in statuses):
         return "proved"
     if "FAIL" in statuses:

@@ -20,3 +20,10 @@ depth 2
 [strategy pdr]
 use sby
 engine abc pdr
+
+# match at the flops only, for fewer partitions
+[match *]
+gold-nomatch u_runs.runs_taken
+gold-nomatch u_runs.runs_joined
+gold-nomatch u_runs.runs_started
+gold-nomatch u_runs.runs_next
