@@ -112,3 +112,4 @@ The plan was followed with these changes, each reflected in :doc:`interface`:
 * An event with a link closed as missing, timed out or in error always passes the readout energy filter and is marked incomplete, so one bad link cannot discard an event.
 * Lost and flushed events are kept as runs of consecutive event numbers, and a new run starts wherever the numbering breaks, so every L1A keeps its own number across resyncs and event-counter resets.
 * A stored halo word is emptied by the lookup that uses it, so a silent neighbour is not taken for one that is on time an orbit later.
+* Incoming halo words are buffered by crossing count rather than by bunch stamp. Each stamp is placed at the crossing nearest to the tile's newest out word, using the orbit length, so the bunches on either side of an orbit wrap never share a ring entry and an orbit length that is not a multiple of 16 costs no on-time word.

@@ -394,9 +394,11 @@ The high-interest set ``H`` holds the high towers and the towers in error. The h
 
 Positions are (row, column). Every out port sends one word per aligned crossing, with ``valid`` high for one cycle, ``stamp`` equal to the aligned bunch count and the edge bits. All eight out ports send in the same cycle, a fixed number of cycles after the capture.
 
-An in port keeps the newest word received for each value of ``stamp mod 16``. A stored word is emptied by the lookup that finds it on time, or else by the second lookup of its entry after it arrived, so a neighbour that stops sending is never taken for one that is on time an orbit later. The halo of aligned crossing ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for ``B`` are sent, in the same cycle of the crossing. The port's halo is on time when the stored word for ``B mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing. After ``HALO_DEADLINE`` is lowered, crossings whose lookup cycle has already passed get no flag part, so an L1A that reads them finds a stale flag part and forces every flag.
+An in port keeps its words in a ring of 16 entries that follows the crossing count, so the words on either side of an orbit wrap never share an entry, whatever the orbit length. A word with stamp ``s`` is placed relative to the newest out word sent no later than the cycle after the word arrives, with tag ``X`` and aligned bunch count ``b``. The word goes to entry ``(X + d) mod 16``, where ``d`` is ``s - b``, less ``N`` when ``s - b`` is at least ``N - floor(N / 2)``, and plus ``N`` when ``s - b`` is below ``-floor(N / 2)``. This is the entry of the crossing that the stamp names, taken within half an orbit of the newest out word. Until the first out word after reset, the entry is ``s mod 16``. Each entry keeps the newest word placed in it. A stored word is emptied by the lookup that finds it on time, or else by the second lookup of its entry after it arrived, so a neighbour that stops sending is never taken for one that is on time an orbit later.
 
-With an orbit length that is not a multiple of 16, the last ``r = N mod 16`` bunches of an orbit share ring entries with bunches 0 to ``r - 1``. When ``r`` is smaller than the deadline, one of each such pair is counted missing at every orbit wrap and its towers are forced. This widens readout and never narrows it.
+The halo of the aligned crossing with tag ``X`` and bunch count ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for that crossing are sent, in the same cycle of the crossing. The port's halo is on time when the word in entry ``X mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing. After ``HALO_DEADLINE`` is lowered, crossings whose lookup cycle has already passed get no flag part, so an L1A that reads them finds a stale flag part and forces every flag.
+
+A word for crossing ``X`` that arrives after the lookup of crossing ``X - 16`` and before its own lookup is therefore on time unless a later word is placed in its entry. A word outside that window shares its entry with the word of crossing ``X - 16`` or ``X + 16``, and one of the two halos can be missing. Either way readout is widened and never narrowed.
 
 A tower's 3 x 3 neighbourhood holds the positions at most one row and one column away. The flag of tower (r, c) is the first that applies:
 

@@ -10,6 +10,7 @@ module gt_srp
     input  gt_timing_t                        tcd_timing,
     // verilator lint_on UNUSEDSIGNAL
     input  gt_srp_cfg_t                       csr_srp_cfg,
+    input  logic         [   ORBIT_LEN_W-1:0] csr_srp_orbit_len,
     input  gt_tower_et_t                      tpg_srp_et,
     input  logic                              tpg_srp_valid,
     // halo ports, index by gt_halo_dir_e, edge bits from bit 0
@@ -24,26 +25,29 @@ module gt_srp
     output logic         [NUM_HALO_PORTS-1:0] srp_csr_halo_missing
 );
 
-  gt_classes_t                                         class_lookup_rec;
-  logic                                                class_lookup_valid;
+  gt_classes_t                                              class_lookup_rec;
+  logic                                                     class_lookup_valid;
+  gt_srp_halo_ref_t                                         class_port_ref;
 
-  logic                                                lookup_read;
-  gt_classes_t                                         lookup_rec;
+  logic                                                     lookup_read;
+  gt_classes_t                                              lookup_rec;
 
-  logic        [NUM_HALO_PORTS-1:0]                    port_on_time;
-  logic        [NUM_HALO_PORTS-1:0][HALO_EDGE_MAX-1:0] port_edge;
+  logic             [NUM_HALO_PORTS-1:0]                    port_on_time;
+  logic             [NUM_HALO_PORTS-1:0][HALO_EDGE_MAX-1:0] port_edge;
 
   // classes and out words
   gt_srp_class u_class (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_class_low_thr (csr_srp_cfg.low_thr),
-      .csr_class_high_thr(csr_srp_cfg.high_thr),
-      .tpg_class_et      (tpg_srp_et),
-      .tpg_class_valid   (tpg_srp_valid),
-      .class_lookup_rec  (class_lookup_rec),
-      .class_lookup_valid(class_lookup_valid),
-      .class_halo_out    (srp_halo_out)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_class_low_thr  (csr_srp_cfg.low_thr),
+      .csr_class_high_thr (csr_srp_cfg.high_thr),
+      .csr_class_orbit_len(csr_srp_orbit_len),
+      .tpg_class_et       (tpg_srp_et),
+      .tpg_class_valid    (tpg_srp_valid),
+      .class_lookup_rec   (class_lookup_rec),
+      .class_lookup_valid (class_lookup_valid),
+      .class_halo_out     (srp_halo_out),
+      .class_port_ref     (class_port_ref)
   );
 
   // crossings waiting for their deadline
@@ -71,8 +75,10 @@ module gt_srp
         .halo_port_valid    (halo_srp_in[p].valid),
         .halo_port_stamp    (halo_srp_in[p].stamp),
         .halo_port_edge     (halo_srp_in[p].edge_bits[EdgeW-1:0]),
+        .class_port_ref     (class_port_ref),
         .lookup_port_read   (lookup_read),
         .lookup_port_bunch  (lookup_rec.tag.bunch),
+        .lookup_port_index  (lookup_rec.tag.xing[HALO_INDEX_W-1:0]),
         .port_lookup_on_time(port_on_time[p]),
         .port_lookup_edge   (edge_bits)
     );

@@ -2,34 +2,41 @@ module gt_srp_class
   import gt_pkg::*;
   import gt_srp_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic         [    NUM_TOWERS-1:0][ET_W-1:0] csr_class_low_thr,
-    input  logic         [    NUM_TOWERS-1:0][ET_W-1:0] csr_class_high_thr,
-    input  gt_tower_et_t                                tpg_class_et,
-    input  logic                                        tpg_class_valid,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic             [    NUM_TOWERS-1:0][ET_W-1:0] csr_class_low_thr,
+    input  logic             [    NUM_TOWERS-1:0][ET_W-1:0] csr_class_high_thr,
+    input  logic             [   ORBIT_LEN_W-1:0]           csr_class_orbit_len,
+    input  gt_tower_et_t                                    tpg_class_et,
+    input  logic                                            tpg_class_valid,
     // classes of the aligned crossing, one cycle after the energies
-    output gt_classes_t                                 class_lookup_rec,
-    output logic                                        class_lookup_valid,
+    output gt_classes_t                                     class_lookup_rec,
+    output logic                                            class_lookup_valid,
     // out words, two cycles after the energies
-    output gt_halo_t     [NUM_HALO_PORTS-1:0]           class_halo_out
+    output gt_halo_t         [NUM_HALO_PORTS-1:0]           class_halo_out,
+    // reference of the in ports, loaded with the out words
+    output gt_srp_halo_ref_t                                class_port_ref
 );
 
   // register reset value of SRP_THR LOW and HIGH
   localparam logic [ET_W-1:0] ThresholdReset = '1;
 
-  logic        [    NUM_TOWERS-1:0][ET_W-1:0] low_thr_q;
-  logic        [    NUM_TOWERS-1:0][ET_W-1:0] high_thr_q;
-  logic        [    NUM_TOWERS-1:0][ET_W-1:0] low_thr_s0;
-  logic        [    NUM_TOWERS-1:0][ET_W-1:0] high_thr_s0;
-  logic                                       thr_load_s0;
+  logic             [    NUM_TOWERS-1:0][ET_W-1:0] low_thr_q;
+  logic             [    NUM_TOWERS-1:0][ET_W-1:0] high_thr_q;
+  logic             [    NUM_TOWERS-1:0][ET_W-1:0] low_thr_s0;
+  logic             [    NUM_TOWERS-1:0][ET_W-1:0] high_thr_s0;
+  logic                                            thr_load_s0;
 
-  logic        [    NUM_TOWERS-1:0][     1:0] class_s0;
-  gt_classes_t                                classes_s1_q;
-  logic                                       valid_s1_q;
+  logic             [    NUM_TOWERS-1:0][     1:0] class_s0;
+  gt_classes_t                                     classes_s1_q;
+  logic                                            valid_s1_q;
 
-  logic        [    NUM_TOWERS-1:0]           interest_s1;
-  gt_halo_t    [NUM_HALO_PORTS-1:0]           halo_out_s2_q;
+  logic             [    NUM_TOWERS-1:0]           interest_s1;
+  gt_halo_t         [NUM_HALO_PORTS-1:0]           halo_out_s2_q;
+
+  logic             [   ORBIT_LEN_W-1:0]           half_below;
+  logic             [   ORBIT_LEN_W-1:0]           half_above;
+  gt_srp_halo_ref_t                                port_ref_s2_q;
 
   // threshold stage copies, swapped by the crossing that carries the BC0 tag
   assign thr_load_s0 = tpg_class_valid && tpg_class_et.tag.bc0_tag;
@@ -102,8 +109,29 @@ module gt_srp_class
     end
   end
 
+  // in-port reference, nearest crossing within half an orbit either way
+  assign half_below = csr_class_orbit_len >> 1;
+  assign half_above = csr_class_orbit_len - half_below;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ref_s2_q <= '0;
+    end else if (valid_s1_q) begin
+      port_ref_s2_q.offset <= classes_s1_q.tag.xing[HALO_INDEX_W-1:0]
+          - classes_s1_q.tag.bunch[HALO_INDEX_W-1:0];
+      port_ref_s2_q.orbit_mod <= csr_class_orbit_len[HALO_INDEX_W-1:0];
+      port_ref_s2_q.upper <= (BUNCH_W + 1)'(classes_s1_q.tag.bunch) + (BUNCH_W + 1)'(half_above);
+      if (ORBIT_LEN_W'(classes_s1_q.tag.bunch) >= half_below) begin
+        port_ref_s2_q.lower <= classes_s1_q.tag.bunch - BUNCH_W'(half_below);
+      end else begin
+        port_ref_s2_q.lower <= '0;
+      end
+    end
+  end
+
   assign class_lookup_rec   = classes_s1_q;
   assign class_lookup_valid = valid_s1_q;
   assign class_halo_out     = halo_out_s2_q;
+  assign class_port_ref     = port_ref_s2_q;
 
 endmodule

@@ -4,17 +4,20 @@ module gt_srp_halo_port
 #(
     parameter int unsigned EDGE_W = HALO_EDGE_NS
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // neighbour word, taken whenever valid is high
-    input  logic               halo_port_valid,
-    input  logic [BUNCH_W-1:0] halo_port_stamp,
-    input  logic [ EDGE_W-1:0] halo_port_edge,
-    // lookup of one aligned bunch, answered in the same cycle
-    input  logic               lookup_port_read,
-    input  logic [BUNCH_W-1:0] lookup_port_bunch,
-    output logic               port_lookup_on_time,
-    output logic [ EDGE_W-1:0] port_lookup_edge
+    input  logic                                halo_port_valid,
+    input  logic             [     BUNCH_W-1:0] halo_port_stamp,
+    input  logic             [      EDGE_W-1:0] halo_port_edge,
+    // newest out word of the tile
+    input  gt_srp_halo_ref_t                    class_port_ref,
+    // lookup of one aligned crossing, answered in the same cycle
+    input  logic                                lookup_port_read,
+    input  logic             [     BUNCH_W-1:0] lookup_port_bunch,
+    input  logic             [HALO_INDEX_W-1:0] lookup_port_index,
+    output logic                                port_lookup_on_time,
+    output logic             [      EDGE_W-1:0] port_lookup_edge
 );
 
   logic                                    in_valid_q;
@@ -46,9 +49,20 @@ module gt_srp_halo_port
     end
   end
 
-  // ring by stamp mod 16
-  assign write_index = in_stamp_q[HALO_INDEX_W-1:0];
-  assign read_index  = lookup_port_bunch[HALO_INDEX_W-1:0];
+  // The ring follows the crossing count, which runs on across the orbit
+  // wrap. A stamp takes the count of the crossing nearest to the newest out
+  // word, so the last bunches of an orbit and the first of the next never
+  // share an entry, whatever the orbit length.
+  always_comb begin
+    write_index = in_stamp_q[HALO_INDEX_W-1:0] + class_port_ref.offset;
+    if ((BUNCH_W + 1)'(in_stamp_q) >= class_port_ref.upper) begin
+      write_index = write_index - class_port_ref.orbit_mod;
+    end else if (in_stamp_q < class_port_ref.lower) begin
+      write_index = write_index + class_port_ref.orbit_mod;
+    end
+  end
+
+  assign read_index = lookup_port_index;
 
   always_ff @(posedge clk) begin
     if (in_valid_q) begin
@@ -60,8 +74,8 @@ module gt_srp_halo_port
   // A word is emptied by the lookup that uses it, or else by the second
   // lookup of its entry after it arrived. No word is looked at more than
   // about 32 crossings after it arrived, so a port that stops sending is not
-  // taken as on time one orbit later when the orbit length is a multiple of
-  // 16. A word written in the lookup cycle is kept.
+  // taken as on time one orbit later. A word written in the lookup cycle is
+  // kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_full_q <= '0;

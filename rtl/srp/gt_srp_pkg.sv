@@ -13,6 +13,16 @@ package gt_srp_pkg;
   localparam int unsigned GRID_ROWS = NUM_ROWS + 2;
   localparam int unsigned GRID_COLS = NUM_COLS + 2;
 
+  // Reference taken from the newest out word, which places an incoming stamp
+  // at the crossing count nearest to it. A stamp at or above upper names the
+  // previous orbit and one below lower the next.
+  typedef struct packed {
+    logic [HALO_INDEX_W-1:0] offset;     // crossing count minus bunch
+    logic [HALO_INDEX_W-1:0] orbit_mod;  // orbit length
+    logic [BUNCH_W:0]        upper;
+    logic [BUNCH_W-1:0]      lower;
+  } gt_srp_halo_ref_t;
+
   function automatic int unsigned halo_edge_width(gt_halo_dir_e dir);
     case (dir)
       HALO_N, HALO_S: return HALO_EDGE_NS;

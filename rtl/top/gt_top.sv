@@ -293,6 +293,7 @@ module gt_top
       .rst_n               (rst_sync_n),
       .tcd_timing          (tcd_timing),
       .csr_srp_cfg         (csr_srp_cfg),
+      .csr_srp_orbit_len   (csr_timing_cfg.orbit_len),
       .tpg_srp_et          (tpg_et),
       .tpg_srp_valid       (tpg_et_valid),
       .halo_srp_in         (halo_srp_in),

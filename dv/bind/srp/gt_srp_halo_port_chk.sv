@@ -26,6 +26,10 @@ module gt_srp_halo_port_chk
       {halo_port_valid, lookup_port_read}
   ));
 
+  index_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_q |-> !$isunknown(write_index))
+  else $error("halo write entry unknown");
+
   answer_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_port_read |-> !$isunknown(
       port_lookup_on_time

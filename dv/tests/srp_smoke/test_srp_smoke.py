@@ -12,6 +12,7 @@ FLAG_LOW, FLAG_MEDIUM, FLAG_HIGH_NB, FLAG_FORCED = 0, 1, 2, 3
 OUT_DELAY = 2       # energies to out words
 FLAGS_AFTER_LOOKUP = 3
 HALO_BITS = 21
+RING = 16
 
 
 def pack(fields):
@@ -99,16 +100,38 @@ class Bench:
         self.flags = {}          # cycle -> expected outputs
         self.halo_words = {}     # cycle -> {port: (stamp, edge)}
         self.rings = [dict() for _ in PORTS]
+        self.sent_out = []       # (out cycle, bunch, crossing count) of every out word
         self.checked = 0
         self.missing_seen = 0
         self.uncertain = set()   # tags that may or may not get flags after a deadline cut
         self.bunch = rng.randrange(orbit)
         self.sent = 0
         self.missing_bunches = set()
+        self.intended_missing = set()
+        self.missing_pairs = set()   # (crossing count, port) of every missing halo
 
     def write_cfg(self):
         self.dut.csr_srp_cfg.value = cfg_word(self.csr_low, self.csr_high, self.deadline,
                                               self.enable)
+        self.dut.csr_srp_orbit_len.value = self.orbit
+
+    def ring_entry(self, stamp, cycle):
+        """Entry of a word arriving in this cycle: the crossing count that its
+        stamp names, taken near the newest out word sent by the next cycle."""
+        newest = None
+        for out_cycle, bunch, xing in reversed(self.sent_out):
+            if out_cycle <= cycle + 1:
+                newest = (bunch, xing)
+                break
+        if newest is None:
+            return stamp % RING
+        bunch, xing = newest
+        distance = stamp - bunch
+        if distance >= self.orbit - self.orbit // 2:
+            distance -= self.orbit
+        elif distance < -(self.orbit // 2):
+            distance += self.orbit
+        return (xing + distance) % RING
 
     async def reset(self):
         dut = self.dut
@@ -129,8 +152,10 @@ class Bench:
     def schedule_neighbours(self, bunch, out_cycle, modes):
         lookup = out_cycle + 8 * self.effective_deadline()
         for port, width in zip(range(len(PORTS)), [8, 1, 4, 1, 8, 1, 4, 1]):
-            mode = modes(self.rng)
+            mode = modes(self.rng, bunch, PORTS[port])
             stamp = bunch
+            if mode in ("missing", "late_one", "wrong"):
+                self.intended_missing.add((self.sent & 0xFFFF, PORTS[port]))
             if mode == "missing":
                 continue
             if mode == "on_time":
@@ -146,6 +171,12 @@ class Bench:
                 arrival = lookup
             elif mode == "late":
                 arrival = lookup + self.rng.randint(1, 10)
+            elif mode == "late_one":
+                arrival = lookup + 1
+            elif mode == "ahead":
+                # the neighbour's word for the next crossing, before this tile has its classes
+                stamp = (bunch + 1) % self.orbit
+                arrival = out_cycle + self.rng.randint(1, 6)
             else:
                 arrival = out_cycle + self.rng.randint(0, 4)
                 stamp = (bunch + self.rng.choice([16, 32, 1, self.orbit - 16])) % self.orbit
@@ -156,14 +187,15 @@ class Bench:
     def lookup(self, crossing):
         halo = []
         bunch = crossing["tag"]["bunch"]
+        index = crossing["tag"]["xing"] % RING
         for port in range(len(PORTS)):
             ring = self.rings[port]
-            entry = ring.get(bunch % 16)
+            entry = ring.get(index)
             on_time = entry is not None and entry["stamp"] == bunch
             # a word goes when it is used or at the second lookup of its entry
             if entry is not None:
                 if on_time or entry["seen"]:
-                    del ring[bunch % 16]
+                    del ring[index]
                 else:
                     entry["seen"] = True
             if not self.enable >> port & 1:
@@ -208,6 +240,9 @@ class Bench:
             self.missing_seen += bin(missing).count("1")
             if missing:
                 self.missing_bunches.add(field(want["tag"], 16, 12))
+            for p in range(len(PORTS)):
+                if missing >> p & 1:
+                    self.missing_pairs.add((field(want["tag"], 0, 16), PORTS[p]))
         elif valid and field(int(dut.srp_l1b_flags.value), 168, 29) in self.uncertain:
             self.uncertain.remove(field(int(dut.srp_l1b_flags.value), 168, 29))
         else:
@@ -221,8 +256,9 @@ class Bench:
             if port in words:
                 stamp, edge = words[port]
                 value |= pack([(1, 1), (stamp, 12), (edge, 8)]) << (HALO_BITS * port)
-                # newest word per stamp mod 16, kept after this cycle's lookups
-                self.rings[port][stamp % 16] = dict(stamp=stamp, edge=edge, seen=False)
+                # newest word per entry, kept after this cycle's lookups
+                self.rings[port][self.ring_entry(stamp, self.cycle)] = dict(
+                    stamp=stamp, edge=edge, seen=False)
             elif self.rng.random() < 0.3:
                 value |= pack([(0, 1), (self.rng.getrandbits(12), 12),
                                (self.rng.getrandbits(8), 8)]) << (HALO_BITS * port)
@@ -290,6 +326,7 @@ class Bench:
                              enumerate(out_towers(port))) for port in PORTS]
                 out_cycle = self.cycle + OUT_DELAY
                 self.out_words[out_cycle] = (bunch, edges)
+                self.sent_out.append((out_cycle, bunch, tag["xing"]))
                 self.lookups[out_cycle + 8 * self.effective_deadline()] = dict(
                     tag=tag, error=error, classes=classes, out_cycle=out_cycle)
                 self.schedule_neighbours(bunch, out_cycle, modes)
@@ -308,7 +345,7 @@ class Bench:
 
 def weighted(choices):
     names, weights = zip(*choices.items())
-    return lambda rng: rng.choices(names, weights)[0]
+    return lambda rng, bunch, port: rng.choices(names, weights)[0]
 
 
 ALL_ON_TIME = weighted({"on_time": 1})
@@ -411,12 +448,37 @@ async def silent_neighbour_is_missing(dut):
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
-async def orbit_wrap_shares_entries(dut):
-    """With an orbit of 100 the last 4 bunches share entries with bunches 0 to 3."""
+async def orbit_wrap_keeps_words(dut):
+    """With an orbit of 100 the words around each wrap keep entries of their own."""
     rng = random.Random(cocotb.RANDOM_SEED + 6)
     bench = Bench(dut, rng, deadline=7, enable=0xFF, orbit=100)
     await bench.reset()
     assert await bench.run(330, ALL_ON_TIME, threshold_changes=False) == 330
-    # bunches 96 to 99 and 0 to 3 share entries four crossings apart, and
-    # the later word of a pair overwrites the earlier before its lookup
-    assert bench.missing_bunches and bench.missing_bunches <= {96, 97, 98, 99, 0, 1, 2, 3}
+    assert bench.missing_seen == 0
+
+
+@cocotb.test(timeout_time=240, timeout_unit="us")
+async def long_orbit_wrap(dut):
+    """Orbit of 3,564 at the longest deadline over two wraps: on-time and early
+    words are never missing, and late, wrong-stamp and missing words near the
+    wrap still force their edges."""
+    orbit = 3564
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    bench = Bench(dut, rng, deadline=15, enable=0xFF, orbit=orbit)
+    bench.bunch = orbit - 40
+    await bench.reset()
+    faults = {(orbit - 2, "n"): "late_one", (orbit - 1, "s"): "wrong", (0, "e"): "missing",
+              (1, "w"): "late_one", (orbit - 1, "sw"): "late_one"}
+
+    def modes(rng, bunch, port):
+        if (bunch, port) in faults:
+            return faults[(bunch, port)]
+        return "ahead" if port == "ne" else "on_time"
+
+    crossings = orbit + 80
+    assert await bench.run(crossings, modes, threshold_changes=False) == crossings
+    # the ahead port has no word for the first crossing
+    expected = bench.intended_missing | {(0, "ne")}
+    assert bench.missing_pairs == expected, sorted(bench.missing_pairs ^ expected)
+    assert bench.missing_seen == 2 * len(faults) + 1
+    dut._log.info(f"{crossings} crossings, missing {sorted(bench.missing_bunches)}")
