@@ -106,7 +106,7 @@ module gt_bxa
       .capture           (capture),
       .occupied          (occupied),
       .timing_bunch      (tcd_timing.bunch),
-      .timing_orbit      (tcd_timing.orbit),
+      .timing_orbit      (tcd_timing.orbit[HistPassW-1:0]),
       .timing_bc0        (tcd_timing.bc0),
       .orbit_len         (orbit_len),
       .orbits            (csr_bxa_cfg.hist_orbits),
@@ -149,6 +149,7 @@ module gt_bxa
     fc_bxa_cmd[FC_BC0],
     fc_bxa_cmd[FC_ECR],
     tcd_timing.xing_start,
+    tcd_timing.orbit[ORBIT_W-1:HistPassW],
     tcd_timing.l1a,
     tcd_timing.resync,
     tcd_timing.ecr

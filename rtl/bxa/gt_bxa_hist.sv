@@ -8,7 +8,7 @@ module gt_bxa_hist
     input  logic         [    NUM_LINKS-1:0] occupied,
     // crossing tag of a capture, one cycle after it
     input  logic         [      BUNCH_W-1:0] timing_bunch,
-    input  logic         [      ORBIT_W-1:0] timing_orbit,
+    input  logic         [    HistPassW-1:0] timing_orbit,
     input  logic                             timing_bc0,
     input  logic         [  ORBIT_LEN_W-1:0] orbit_len,
     input  logic         [HIST_ORBITS_W-1:0] orbits,
@@ -30,7 +30,7 @@ module gt_bxa_hist
   // a capture on its way to the window index
   typedef struct packed {
     logic [BUNCH_W-1:0]     bunch;
-    logic [ORBIT_W-1:0]     orbit;
+    logic [HistPassW-1:0]   orbit;
     logic [NUM_LINKS-1:0]   occupied;
     logic [BUNCH_W-1:0]     start;
     logic [ORBIT_LEN_W-1:0] length;
@@ -39,7 +39,7 @@ module gt_bxa_hist
   // run control
   logic                                              pending_q;
   logic                                              active_q;
-  logic         [     ORBIT_W-1:0]                   origin_q;
+  logic         [   HistPassW-1:0]                   origin_q;
 
   // capture pipeline, the window start reduced modulo the orbit length one
   // quotient bit per stage
@@ -51,8 +51,8 @@ module gt_bxa_hist
   logic         [HIST_INDEX_W-1:0]                   index_s9_q;
   logic                                              inside_s9_q;
   logic                                              before_s9_q;
-  logic         [ ORBIT_LEN_W-1:0]                   window_s9_q;
-  logic         [     ORBIT_W-1:0]                   orbit_s9_q;
+  logic                                              window_end_s9_q;
+  logic         [   HistPassW-1:0]                   orbit_s9_q;
   logic         [   NUM_LINKS-1:0]                   occupied_s9_q;
   logic                                              update_s10_q;
   logic                                              first_s10_q;
@@ -76,8 +76,8 @@ module gt_bxa_hist
   logic         [       BUNCH_W:0]                   index_diff;
   logic         [     BUNCH_W-1:0]                   index_wrapped;
   logic         [     BUNCH_W-1:0]                   index_s8;
-  logic         [     ORBIT_W-1:0]                   pass_s9;
-  logic         [     ORBIT_W-1:0]                   run_orbits;
+  logic         [   HistPassW-1:0]                   pass_s9;
+  logic         [   HistPassW-1:0]                   run_orbits;
   logic                                              pass_early;
   logic                                              pass_within;
   logic                                              pass_first;
@@ -183,25 +183,25 @@ module gt_bxa_hist
 
   always_ff @(posedge clk) begin
     if (reduce_valid_q[0]) begin
-      index_s9_q    <= index_s8[HIST_INDEX_W-1:0];
-      inside_s9_q   <= ORBIT_LEN_W'(index_s8) < window_s8;
-      before_s9_q   <= index_diff[BUNCH_W];
-      window_s9_q   <= window_s8;
-      orbit_s9_q    <= tag_s8.orbit;
-      occupied_s9_q <= tag_s8.occupied;
+      index_s9_q      <= index_s8[HIST_INDEX_W-1:0];
+      inside_s9_q     <= ORBIT_LEN_W'(index_s8) < window_s8;
+      before_s9_q     <= index_diff[BUNCH_W];
+      window_end_s9_q <= ORBIT_LEN_W'(index_s8) == window_s8 - 1'b1;
+      orbit_s9_q      <= tag_s8.orbit;
+      occupied_s9_q   <= tag_s8.occupied;
     end
   end
 
   // s9, pass of the run. A pass begins at window index 0 in the orbit that
   // gives its number, so a bunch count below the window start still belongs
   // to the pass of the previous orbit.
-  assign pass_s9 = orbit_s9_q - origin_q - ORBIT_W'(before_s9_q);
-  assign run_orbits = (orbits == '0) ? ORBIT_W'(1) : ORBIT_W'(orbits);
+  assign pass_s9 = orbit_s9_q - origin_q - HistPassW'(before_s9_q);
+  assign run_orbits = (orbits == '0) ? HistPassW'(1) : HistPassW'(orbits);
   assign pass_early = pass_s9 == '1;
   assign pass_within = pass_s9 < run_orbits;
   assign pass_first = pass_s9 == '0;
   assign pass_last = pass_s9 == run_orbits - 1'b1;
-  assign pass_window_end = !inside_s9_q || (index_s9_q == HIST_INDEX_W'(window_s9_q - 1'b1));
+  assign pass_window_end = !inside_s9_q || window_end_s9_q;
   assign end_s9 = valid_s9_q && active_q
       && ((pass_last && pass_window_end) || (!pass_within && !pass_early));
 

@@ -6,6 +6,11 @@ package gt_bxa_pkg;
   localparam int unsigned RingFillW = RingIndexW + 1;
   localparam int unsigned HistWordW = NUM_LINKS * HIST_COUNT_W;
 
+  // A run lasts at most 255 orbits and ends at the first capture past its
+  // last pass, so a pass number, -1 to 255, needs only the low bits of the
+  // orbit count.
+  localparam int unsigned HistPassW = HIST_ORBITS_W + 1;
+
   // one captured record as kept in the delay ring
   typedef struct packed {
     logic                                    bad;

@@ -17,28 +17,30 @@ module gt_bxa_ring
     output logic         [  NUM_LINKS-1:0]              bxa_csr_mismatch
 );
 
-  gt_bxa_entry_t [ NUM_LINKS-1:0][RING_DEPTH-1:0] ring_q;
-  logic          [RingIndexW-1:0]                 write_index_q;
-  logic          [ RingFillW-1:0]                 fill_q;
-  logic                                           read_q;
-  logic          [ NUM_LINKS-1:0][   DELAY_W-1:0] delay_q;
-  gt_aligned_t                                    aligned_q;
-  logic                                           valid_q;
-  logic          [ NUM_LINKS-1:0]                 mismatch_q;
+  gt_bxa_entry_t [  NUM_LINKS-1:0][RING_DEPTH-1:0] ring_q;
+  logic          [ RingIndexW-1:0]                 write_index_q;
+  logic          [  RingFillW-1:0]                 fill_q;
+  logic                                            read_q;
+  logic          [  NUM_LINKS-1:0][   DELAY_W-1:0] delay_q;
+  gt_aligned_t                                     aligned_q;
+  logic                                            valid_q;
+  logic          [  NUM_LINKS-1:0]                 mismatch_q;
+  logic          [    BUNCH_W-1:0]                 offset_q;
+  logic          [ORBIT_LEN_W-1:0]                 wrap_q;
 
-  logic          [     BUNCH_W:0]                 bunch_diff;
-  logic          [   BUNCH_W-1:0]                 bunch_wrapped;
-  logic          [   BUNCH_W-1:0]                 aligned_bunch;
-  logic                                           bc0_tag;
-  logic          [ NUM_LINKS-1:0][RingIndexW-1:0] index_held;
-  logic          [ NUM_LINKS-1:0][RingIndexW-1:0] index_applied;
-  logic          [ NUM_LINKS-1:0]                 present_held;
-  logic          [ NUM_LINKS-1:0]                 present_applied;
-  logic          [ NUM_LINKS-1:0][RingIndexW-1:0] index;
-  logic          [ NUM_LINKS-1:0]                 present;
-  gt_bxa_entry_t [ NUM_LINKS-1:0]                 entry;
-  logic          [ NUM_LINKS-1:0]                 mismatch;
-  gt_aligned_t                                    aligned;
+  logic          [      BUNCH_W:0]                 bunch_diff;
+  logic          [    BUNCH_W-1:0]                 bunch_wrapped;
+  logic          [    BUNCH_W-1:0]                 aligned_bunch;
+  logic                                            bc0_tag;
+  logic          [  NUM_LINKS-1:0][RingIndexW-1:0] index_held;
+  logic          [  NUM_LINKS-1:0][RingIndexW-1:0] index_applied;
+  logic          [  NUM_LINKS-1:0]                 present_held;
+  logic          [  NUM_LINKS-1:0]                 present_applied;
+  logic          [  NUM_LINKS-1:0][RingIndexW-1:0] index;
+  logic          [  NUM_LINKS-1:0]                 present;
+  gt_bxa_entry_t [  NUM_LINKS-1:0]                 entry;
+  logic          [  NUM_LINKS-1:0]                 mismatch;
+  gt_aligned_t                                     aligned;
 
   // ring write at the capture
   always_ff @(posedge clk) begin
@@ -67,12 +69,25 @@ module gt_bxa_ring
     end
   end
 
+  // Offset and orbit length of the capture cycle, like the bunch count that
+  // arrives one cycle later. The wrapped count is prepared here, so a single
+  // adder stands between the bunch count and the mismatch compare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+      wrap_q   <= '0;
+    end else begin
+      offset_q <= bx_offset;
+      wrap_q   <= orbit_len - ORBIT_LEN_W'(bx_offset);
+    end
+  end
+
   // Aligned bunch count, one cycle after the capture. The offset is below the
   // orbit length, so the BC0 tag is the plain compare.
-  assign bunch_diff    = {1'b0, timing_bunch} - {1'b0, bx_offset};
-  assign bunch_wrapped = BUNCH_W'(bunch_diff + orbit_len);
+  assign bunch_diff    = {1'b0, timing_bunch} - {1'b0, offset_q};
+  assign bunch_wrapped = BUNCH_W'(ORBIT_LEN_W'(timing_bunch) + wrap_q);
   assign aligned_bunch = bunch_diff[BUNCH_W] ? bunch_wrapped : bunch_diff[BUNCH_W-1:0];
-  assign bc0_tag       = timing_bunch == bx_offset;
+  assign bc0_tag       = timing_bunch == offset_q;
 
   // Delays swap on the crossing with the BC0 tag. Both read positions are
   // formed ahead of the tag compare to keep it off the ring select.

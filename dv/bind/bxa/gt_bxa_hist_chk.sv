@@ -1,9 +1,15 @@
-module gt_bxa_hist_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic ram_read,
-    input logic ram_write,
-    input logic capture
+module gt_bxa_hist_chk
+  import gt_bxa_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 ram_read,
+    input logic                 ram_write,
+    input logic                 capture,
+    input logic                 active_q,
+    input logic                 valid_s9_q,
+    input logic [HistPassW-1:0] pass_s9,
+    input logic [HistPassW-1:0] run_orbits
 );
 
   default clocking cb @(posedge clk);
@@ -25,6 +31,13 @@ module gt_bxa_hist_chk (
     end
   end
 
+  // The pass number keeps only the low bits of the orbit count. It stays
+  // within -1 to the run length because the run ends at its first capture
+  // past the last pass.
+  pass_range_a :
+  assert property (active_q && valid_s9_q |-> pass_s9 == '1 || pass_s9 <= run_orbits)
+  else $error("histogram pass number out of range");
+
   ram_read_slot_a :
   assert property (ram_read |-> capture_history_q[9])
   else $error("histogram read away from its slot");
@@ -36,9 +49,13 @@ module gt_bxa_hist_chk (
 endmodule
 
 bind gt_bxa_hist gt_bxa_hist_chk u_gt_bxa_hist_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .ram_read (ram_read),
-    .ram_write(update_s12_q),
-    .capture  (capture)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ram_read  (ram_read),
+    .ram_write (update_s12_q),
+    .capture   (capture),
+    .active_q  (active_q),
+    .valid_s9_q(valid_s9_q),
+    .pass_s9   (pass_s9),
+    .run_orbits(run_orbits)
 );
