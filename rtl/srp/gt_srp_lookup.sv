@@ -27,6 +27,8 @@ module gt_srp_lookup
   logic        [           PtrW-1:0]                  write_ptr_q;
   logic        [           PtrW-1:0]                  head_ptr_q;
   logic        [    SENT_TIME_W-1:0]                  time_q;
+  logic        [        DueAgeW-1:0]                  due_age_q;
+  logic        [    SENT_TIME_W-1:0]                  due_time_q;
 
   logic        [   XING_INDEX_W-1:0]                  write_index;
   logic        [   XING_INDEX_W-1:0]                  head_index;
@@ -59,15 +61,29 @@ module gt_srp_lookup
   end
 
   // deadline, 0 acts as 1
-  assign deadline  = (csr_lookup_deadline == '0) ? DEADLINE_W'(1) : csr_lookup_deadline;
-  assign due_age   = DueAgeW'({deadline, 3'b000}) + DueSlack;
+  assign deadline = (csr_lookup_deadline == '0) ? DEADLINE_W'(1) : csr_lookup_deadline;
+  assign due_age  = DueAgeW'({deadline, 3'b000}) + DueSlack;
+
+  // The write time of a crossing due in the next cycle is prepared here, so
+  // the due test is a plain compare behind the ring read. The age for the
+  // late test uses the same registered deadline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_age_q  <= '0;
+      due_time_q <= '0;
+    end else begin
+      due_age_q  <= due_age;
+      due_time_q <= time_q + 1'b1 - due_age;
+    end
+  end
+
   assign head_age  = time_q - ring_time_q[head_index];
 
   // A crossing whose lookup cycle has passed, after the deadline was
   // lowered, is dropped. It never gets flags, and its latency-buffer row
   // stays stale, so its readout is forced.
-  assign head_due  = !ring_empty && head_age == due_age;
-  assign head_late = !ring_empty && head_age > due_age;
+  assign head_due  = !ring_empty && ring_time_q[head_index] == due_time_q;
+  assign head_late = !ring_empty && head_age > due_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

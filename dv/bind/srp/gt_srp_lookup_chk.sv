@@ -10,7 +10,8 @@ module gt_srp_lookup_chk
     input logic                   head_late,
     input logic [ XING_INDEX_W:0] write_ptr_q,
     input logic [ XING_INDEX_W:0] head_ptr_q,
-    input logic [SENT_TIME_W-1:0] head_age
+    input logic [SENT_TIME_W-1:0] head_age,
+    input logic [SENT_TIME_W-1:0] due_age_q
 );
 
   logic [XING_INDEX_W:0] count;
@@ -33,6 +34,12 @@ module gt_srp_lookup_chk
 
   due_or_late_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(head_due && head_late));
+
+  // the prepared due time stands for the age compare
+  due_is_age_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count != '0 |-> head_due == (head_age == due_age_q))
+  else $error("crossing due at the wrong age");
 
   lookup_is_due_a :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_read == head_due);
@@ -62,5 +69,6 @@ bind gt_srp_lookup gt_srp_lookup_chk u_gt_srp_lookup_chk (
     .head_late         (head_late),
     .write_ptr_q       (write_ptr_q),
     .head_ptr_q        (head_ptr_q),
-    .head_age          (head_age)
+    .head_age          (head_age),
+    .due_age_q         (due_age_q)
 );
