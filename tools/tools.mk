@@ -15,6 +15,7 @@ SIM_PARAMS ?=
 SIM_SEED ?= 1
 SIM_TWO_STATE ?=
 SIM_PLUSARGS ?=
+SIM_GATE_LEVEL ?=
 
 .PHONY: sim-run
 sim-run:
@@ -24,8 +25,22 @@ sim-run:
 	  $(addprefix -G,$(SIM_PARAMS)) \
 	  --top $(SIM_TOP) --seed $(SIM_SEED) \
 	  $(if $(SIM_TWO_STATE),--two-state=random:$(SIM_SEED) --two-state-module $(SIM_TWO_STATE)) \
+	  $(if $(SIM_GATE_LEVEL),$(GLS_SIM_FLAGS)) \
 	  $(SIM_PLUSARGS)
 
 # synthesis lint: $(call elab_cmd,FILELISTS,TOP,PARAMS)
 elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches \
   $(addprefix -G ,$(3)) $(addprefix -F ,$(1))
+
+# synthesis of one top at the slow corner:
+# $(call synth_cmd,TOP,OUT_DIR,SDC,MARGIN_PS) with OUT_DIR/sources.lst written beforehand
+SYN_THREADS ?= $(shell nproc)
+synth_cmd = cd $(2) && gatesyn $(abspath tools/synth.tcl) $(1) sources.lst $(abspath $(3)) . $(4) $(SYN_THREADS)
+
+# equivalence of the synthesized netlist and the RTL:
+# $(call equiv_cmd,TOP,SYN_DIR,OUT_DIR) writes the reference and the job, then proves
+EQUIV_WALL_S ?= 3600
+equiv_cmd = python3 $(abspath tools/equiv.py) --top $(1) --synth $(abspath $(2)) --out $(abspath $(3)) --wall $(EQUIV_WALL_S)
+
+# gate-level simulation flags of the simulator: cell timing off, four states from X
+GLS_SIM_FLAGS = -nospecify
