@@ -52,7 +52,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test elab mutants mutant-proofs model regs clean
+.PHONY: all lint test elab mutants mutant-proofs model regs synth gls equiv clean
 all: lint test elab
 
 lint:
@@ -92,6 +92,35 @@ model:
 # register package, C header and register manual from sw/gt_regs.yaml
 regs:
 	python3 sw/gen_regs.py
+
+# full-size synthesis at the slow corner with static timing at both corners, outside CI;
+# SYN_MARGIN ps of the period are held back for the layout while the netlist is built
+SYN_DIR := $(BUILD)/synth
+SYN_MARGIN ?= 550
+STA ?= sta -no_init -no_splash -exit
+CELL_MODELS := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7/verilog/stdcell
+synth:
+	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
+	python3 syn/sources.py rtl/gt_top.f rtl/macros > $(SYN_DIR)/sources.lst
+	$(call synth_cmd,gt_top,$(SYN_DIR),syn/gt_top.sdc,$(SYN_MARGIN)) > $(abspath $(SYN_DIR))/synth.log 2>&1
+	set -e; for corner in slow fast; do \
+	  STA_NETLIST=$(SYN_DIR)/gt_top.v STA_TOP=gt_top STA_SDC=syn/gt_top.sdc STA_CORNER=$$corner \
+	    $(STA) syn/sta_corner.tcl > $(SYN_DIR)/sta_$$corner.log 2>&1; done
+	python3 syn/report.py $(SYN_DIR)
+
+$(SYN_DIR)/gt_top.v:
+	$(MAKE) synth
+
+# the synthesized netlist under the simulator: reset from X and one short test of each path
+gls: $(SYN_DIR)/gt_top.v
+	mkdir -p $(BUILD)/gls
+	{ echo $(abspath $(SYN_DIR)/gt_top.v); ls $(CELL_MODELS)/asap7sc7p5t_*_RVT_*.v; \
+	  echo $(CELL_MODELS)/empty.v; ls $(abspath rtl/macros)/*.sv; } > $(BUILD)/gls/netlist.f
+	python3 dv/run.py --only 'gls_*'
+
+# equivalence of the synthesized netlist and the RTL
+equiv: $(SYN_DIR)/gt_top.v
+	$(call equiv_cmd,gt_top,$(SYN_DIR),$(BUILD)/equiv)
 
 clean:
 	rm -rf $(BUILD)

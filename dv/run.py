@@ -19,7 +19,7 @@ from tests import TESTS  # noqa: E402
 
 DEFAULT_TIMEOUT = 600
 KEYS = {"dir", "name", "toplevel", "filelists", "module", "parameters", "defines", "seeds",
-        "two_state", "plusargs", "env", "timeout", "known_issue", "long"}
+        "two_state", "plusargs", "env", "timeout", "known_issue", "long", "gate_level"}
 ERROR = re.compile(r"\berror\b|\bfailed\b", re.IGNORECASE)
 
 
@@ -55,6 +55,7 @@ def make_args(test, seed):
         f"SIM_SEED={seed}",
         "SIM_TWO_STATE=" + test.get("two_state", ""),
         "SIM_PLUSARGS=" + " ".join(test.get("plusargs", [])),
+        "SIM_GATE_LEVEL=" + ("1" if test.get("gate_level") else ""),
     ]
 
 

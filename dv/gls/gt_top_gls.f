@@ -1,0 +1,1 @@
+-F ../../build/gls/netlist.f

@@ -1,0 +1,7 @@
+-F ../../build/gls/netlist.f
+../../rtl/pkg/gt_pkg.sv
++incdir+../tb
+../models/gt_tl_phy_model.sv
+../models/gt_timing_rx_model.sv
+../tb/gt_trigger_monitor.sv
+../tb/gt_trigger_tb.sv
