@@ -141,22 +141,24 @@ Lost and flushed events have no L1A FIFO entry, so their event numbers are kept 
    * - resync
      - every run is marked flushed
    * - fragment selected by the output handler
-     - one event is taken from the oldest run, whose first number is incremented
+     - one event is taken from the oldest run, whose first number becomes the selected fragment's number plus one
    * - new run needed while the queue is full, second run flushed
      - the two oldest runs are merged and marked renumbered, then the new run is started
    * - new run needed while the queue is full, second run not flushed
      - the L1A joins the newest run, which is marked renumbered
 
-Because a new run only starts after a reset, a resync or an event-counter reset, every run except the oldest starts at event 0, so the hardware stores one first event number (that of the oldest run) and a count, a flushed bit and a renumbered bit per run. Flushed runs always precede unflushed runs. An unflushed run gives, in order, the fragments of its L1A FIFO entries, each followed by the lost fragments counted beside it.
+A run is held as its first event number, its count, a flushed bit and a renumbered bit. The first number is that of the run's next fragment. A fragment taken from an L1A FIFO entry sets it to the entry's own number plus one, and a lost or flushed fragment takes the first number as its own and increments it. Flushed runs always precede unflushed runs. An unflushed run gives, in order, the fragments of its L1A FIFO entries, followed by its lost fragments.
 
-The run queue has 16 entries, and the throttle is FULL while it is full. No depth is enough on its own, because repeated resyncs or event-counter resets while the output is held can start any number of runs (counterexamples 2 and 3). When the queue cannot take a new run, two runs are merged. This keeps exactly one fragment per L1A in L1A order, but the merged run no longer knows where its event numbers restart. Normal, reject and empty fragments always take their number from their L1A FIFO entry and stay exact. Lost and flushed fragments from a renumbered run carry the renumbered flag in their header, and their event number is then not meaningful. A merge needs 16 resyncs or event-counter resets, each followed by an L1A, while events from before the first of them are still pending.
+The run queue has 16 entries, and the throttle is FULL while it holds 16 runs. No depth is enough on its own, because repeated resyncs or event-counter resets while the output is held can start any number of runs (counterexamples 2 and 3). When the queue cannot take a new run, two runs are merged. A merge of the two oldest runs keeps the first number and count of the older one, adds the count of the younger one, and sets the renumbered bit. A join adds the L1A to the newest run and sets its renumbered bit. Either way exactly one fragment per L1A leaves in L1A order, but the merged run no longer knows where its event numbers restart. Normal, reject and empty fragments take their number from their L1A FIFO entry and stay exact. Lost and flushed fragments are numbered on from the fragment before them, so past the point of the merge their numbers are not their own.
+
+Every fragment taken from a run whose renumbered bit is set carries status bit 9 in its header, and every merge or join counts in ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``, so no merge goes unreported. The output handler reads the bit when it selects a fragment, a few cycles before the header beat is presented, so a fragment whose header beat is first presented within 8 cycles of the merging L1A's strobe may miss it. Its own number is exact in that case, because a merge only changes the numbers of the younger part. A merge needs 16 resyncs or event-counter resets, each followed by an L1A, while events from before the first of them are still pending.
 
 Resync and event-counter reset
 ------------------------------
 
 A resync clears the readout path and restarts the event numbers.
 
-* Every pending event becomes part of a flushed run, the L1A FIFO, its lost counts and the decision queue are cleared, and the throttle returns to READY unless the run queue is full.
+* Every pending event becomes part of a flushed run, the L1A FIFO, its lost counts and the decision queue are cleared, and the throttle returns to READY unless the run queue holds 16 runs.
 * The builders abort, and the slots and block FIFOs are cleared.
 * Each gt_rin drops the packet in progress.
 * The next event number is 0.
@@ -358,4 +360,3 @@ The RTL of gt_l1b follows :doc:`interface`, which is stricter than the rules abo
 * While the throttle is FULL an event-counter reset is deferred to the next resync. Lost fragments after such a reset keep numbers that continue from before it, while the front ends restart at 0, and nothing in the fragment flags this.
 * Lost events are held in the run queue after the FIFO entries, rather than as a lost count beside the newest entry.
 * Taking an L1A FIFO entry rebases the first number of the oldest run on the entry's own number.
-* A full run queue does not force the throttle to FULL. The merge rule applies as stated.

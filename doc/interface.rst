@@ -436,13 +436,25 @@ Events
 
 Every L1A gets a 24-bit event number, the next in sequence, and exactly one fragment. An ECR sets the next event number to 0, before an L1A in the same crossing. An L1A is:
 
-* lost when the L1A FIFO (64 entries) is full or the throttle is ``FULL`` after an earlier loss,
+* lost when the L1A FIFO (64 entries) is full or an earlier L1A was lost since the last resync,
 * normal when the throttle is ``READY`` or ``WARNING`` and one of the 8 derandomizer slots is free,
 * empty otherwise.
 
 Normal and empty events take one L1A FIFO entry, which holds the event number, type, the bunch and orbit counts of the L1A crossing, the slot of a normal event and the trigger record read from the latency buffer. An entry leaves the FIFO in the cycle its fragment's header beat is first presented on the stream.
 
-The first lost L1A sets the throttle to ``FULL``, and from then on every L1A is lost until the next resync. Lost events are recorded as runs of consecutive event numbers in the order of the output, so every lost L1A still gives a lost fragment with its own number in its place. While the throttle is ``FULL`` an ECR is deferred to the next resync, which zeroes the event number anyway. The run structure, its depth and its limits are given in :doc:`event_protocol`.
+The first lost L1A sets the throttle to ``FULL``, and from then on every L1A is lost until the next resync. Lost events are recorded as runs of consecutive event numbers in the order of the output, so every lost L1A still gives a lost fragment with its own number in its place. After a lost L1A an ECR is deferred to the next resync, which zeroes the event number anyway. The run structure is given in :doc:`event_protocol`.
+
+Run queue limit
+~~~~~~~~~~~~~~~
+
+Every pending L1A belongs to one run of the run queue, which holds at most 16 runs. An L1A starts a new run when no L1A is pending or when it is the first L1A after a resync or after an ECR that was not deferred. Any other L1A joins the newest run. While the queue holds 16 runs, the throttle is ``FULL``. An L1A that needs a new run while the queue holds 16 runs, after the resync and the fragment selection of the same cycle, merges runs instead:
+
+* if the second oldest run is flushed, the two oldest runs become one merged run and the L1A starts a new run,
+* otherwise the L1A joins the newest run, which becomes a merged run.
+
+A merge keeps one fragment per L1A in L1A order. Normal, empty and rejected fragments keep their own event numbers. A lost or flushed fragment carries the number of the fragment before it in the same run plus one (modulo ``2**24``). The first fragment taken from a run carries the number of the run's first L1A, and a merge of two runs keeps that of the older one. In a merged run a lost or flushed fragment may therefore carry another number than its L1A's own. Every fragment of a merged run that is selected for output after the merge carries header status bit 9 (renumbered), whatever its type, with one exception: a fragment whose header beat is first presented within 8 cycles of the strobe of the merging L1A may carry the bit or not. Every merge adds one to ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``.
+
+A merge needs 16 resyncs or ECRs, each followed by an L1A, while events from before the first of them are still pending, which only a stopped output allows.
 
 Slots are allocated and released in event order, as a ring of 8. A normal event broadcasts its slot, event number, bunch count and the 32 flags of its record to every readout input. The ring index, event number and bunch of every open slot are held centrally. A slot is released when every builder has passed its event and the energy filter has decided it.
 
@@ -561,10 +573,12 @@ Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. Status bits:
      - readout energy above_min, above_max, in_window
    * - 8
      - readout energy incomplete
-   * - 15 to 9
+   * - 9
+     - renumbered, the fragment belongs to a merged run (`Run queue limit`_)
+   * - 15 to 10
      - zero
 
-Lost and flushed fragments carry bunch, orbit and status zero. Empty fragments carry their L1A's bunch and orbit and the latency-buffer status bits. Rejected fragments also carry bits 4 to 8.
+Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits and bit 9. Rejected fragments also carry bits 4 to 8.
 
 A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
 
@@ -640,18 +654,27 @@ Throttle
      - no other condition
    * - 1
      - WARNING
-     - open slots, L1A FIFO entries or output occupancy at or above its ``THROTTLE_WARN`` field
+     - the warning level is held
    * - 2
      - BUSY
-     - open slots, L1A FIFO entries or output occupancy at or above its ``THROTTLE_BUSY`` field
+     - the busy level is held
    * - 3
      - FULL
-     - an L1A was lost since the last resync
+     - an L1A was lost since the last resync, or the run queue holds 16 runs (`Run queue limit`_)
    * - 4
      - OUT_OF_SYNC
      - out-of-sync was raised since the last resync
 
-The highest code that applies is shown. Output occupancy is the fill, in beats, of the fullest block FIFO, counting blocks being written. ``OCCUPANCY`` shows it with its high-water mark. ``IRQ_STATUS.FULL`` is raised by every lost L1A and ``IRQ_STATUS.OUT_OF_SYNC`` by every out-of-sync cause, whichever state is shown.
+The highest code that applies is shown. The three occupancies are the open slots, the L1A FIFO entries and the output occupancy, which is the fill, in beats, of the fullest block FIFO, counting blocks being written. ``OCCUPANCY`` shows it with its high-water mark.
+
+The warning and busy levels have hysteresis. Each level has a threshold ``T`` per occupancy, in the fields of ``THROTTLE_WARN`` and ``THROTTLE_BUSY``, and both levels share a margin ``H`` per occupancy in the fields of ``THROTTLE_HYST``. A level is held in a cycle when:
+
+* any occupancy ``x`` has ``x >= T``, or
+* the level was held in the previous cycle, any occupancy has ``x + H >= T``, and the cycle is not the strobe cycle of a resync.
+
+A level that is released moves the state down at once, from BUSY to WARNING if the warning level is still held. With ``H`` 0 a level follows its thresholds without hysteresis, and with ``H`` at or above ``T`` for some occupancy a level once set is kept until the next resync. The levels are kept whatever state is shown, so FULL and OUT_OF_SYNC take effect at once and, when a resync clears them, the state falls to the levels then held. ``THROTTLE_HYST`` resets to 1 slot, 4 L1A FIFO entries and 32 beats, so an occupancy that moves by one around a threshold does not make ``throttle_o`` toggle.
+
+``throttle_o`` shows the state of the conditions of the previous cycle, and the conditions follow a lost L1A, a merge or a change of occupancy within 4 cycles of its cause. ``IRQ_STATUS.FULL`` is raised by every lost L1A, ``IRQ_STATUS.RUN_MERGE`` by every merge of the run queue and ``IRQ_STATUS.OUT_OF_SYNC`` by every out-of-sync cause, whichever state is shown.
 
 Resync
 ------
@@ -661,7 +684,7 @@ A resync in crossing ``C`` is applied before an L1A in the same crossing, so tha
 1. A fragment in transmission (header beat presented on the stream, trailer not yet) ends after the beat being presented, which is still sent, with a trailer whose truncated bit is set, holding the CRC-32 of the beats before it and the number of beats sent, the trailer included. The beat at which a fragment is cut depends on the cycle of the resync and on backpressure, so a checker accepts any prefix that contains the header beat.
 2. Every pending event, including lost runs, becomes a flushed event, and the L1A FIFO is freed at once. Each flushed event later gives a two-beat flushed fragment with its own event number, in order, ahead of the new events.
 3. The builders abort, the block FIFOs and slots are cleared, and the readout inputs drop packets in progress and close nothing.
-4. The next event number is 0 and the throttle returns to READY.
+4. The next event number is 0, and the throttle returns to READY unless the run queue still holds 16 runs, which keeps it FULL until the output has taken the fragments of the oldest run.
 
 Packets of events before the resync that arrive later match no slot and are discarded. An ECR without resync only zeroes the next event number.
 
@@ -731,6 +754,10 @@ Errors
      - lost fragment, throttle FULL
      - ``LOST_COUNT``
      - ``IRQ FULL``
+   * - run queue at 16 runs
+     - throttle FULL, a further run merges two runs
+     - ``RUN_MERGES``
+     - header status bit 9, ``IRQ RUN_MERGE``
    * - readout header mismatch
      - packet discarded
      - ``HEADER_MISMATCH``

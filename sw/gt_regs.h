@@ -75,12 +75,14 @@
 #define GT_IRQ_STATUS_HALO_MISSING_MASK 0x00000080u
 #define GT_IRQ_STATUS_READOUT_ERROR_SHIFT 8u
 #define GT_IRQ_STATUS_READOUT_ERROR_MASK 0x00000100u
+#define GT_IRQ_STATUS_RUN_MERGE_SHIFT 9u
+#define GT_IRQ_STATUS_RUN_MERGE_MASK 0x00000200u
 
 /* irq_mask: interrupt enables, bits as IRQ_STATUS */
 #define GT_IRQ_MASK_ADDR 0x0018u
 #define GT_IRQ_MASK_RESET 0x00000000u
 #define GT_IRQ_MASK_ENABLE_SHIFT 0u
-#define GT_IRQ_MASK_ENABLE_MASK 0x000001FFu
+#define GT_IRQ_MASK_ENABLE_MASK 0x000003FFu
 
 /* bunch: bunch count of the current crossing */
 #define GT_BUNCH_ADDR 0x001Cu
@@ -397,6 +399,22 @@
 #define GT_OCCUPANCY_CURRENT_MASK 0x000007FFu
 #define GT_OCCUPANCY_HIGH_WATER_SHIFT 16u
 #define GT_OCCUPANCY_HIGH_WATER_MASK 0x07FF0000u
+
+/* run_merges: L1As that found the run queue at 16 runs and merged two runs */
+#define GT_RUN_MERGES_ADDR 0x0428u
+#define GT_RUN_MERGES_RESET 0x00000000u
+#define GT_RUN_MERGES_COUNT_SHIFT 0u
+#define GT_RUN_MERGES_COUNT_MASK 0x0000FFFFu
+
+/* throttle_hyst: margins below the warning and busy thresholds that keep a level held */
+#define GT_THROTTLE_HYST_ADDR 0x042Cu
+#define GT_THROTTLE_HYST_RESET 0x00200401u
+#define GT_THROTTLE_HYST_SLOTS_SHIFT 0u
+#define GT_THROTTLE_HYST_SLOTS_MASK 0x0000000Fu
+#define GT_THROTTLE_HYST_L1A_FIFO_SHIFT 8u
+#define GT_THROTTLE_HYST_L1A_FIFO_MASK 0x00007F00u
+#define GT_THROTTLE_HYST_BLOCK_BEATS_SHIFT 16u
+#define GT_THROTTLE_HYST_BLOCK_BEATS_MASK 0x07FF0000u
 
 /* zs_cfg: zero-suppression mode */
 #define GT_ZS_CFG_ADDR 0x0500u

@@ -62,7 +62,7 @@ package gt_regs_pkg;
 
   // irq_status
   localparam logic [15:0] IRQ_STATUS_ADDR = 16'h0014;
-  localparam logic [31:0] IRQ_STATUS_MASK = 32'h000001FF;
+  localparam logic [31:0] IRQ_STATUS_MASK = 32'h000003FF;
   localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
   localparam int unsigned IRQ_STATUS_OUT_OF_SYNC_LSB = 0;
   localparam int unsigned IRQ_STATUS_OUT_OF_SYNC_W = 1;
@@ -82,13 +82,15 @@ package gt_regs_pkg;
   localparam int unsigned IRQ_STATUS_HALO_MISSING_W = 1;
   localparam int unsigned IRQ_STATUS_READOUT_ERROR_LSB = 8;
   localparam int unsigned IRQ_STATUS_READOUT_ERROR_W = 1;
+  localparam int unsigned IRQ_STATUS_RUN_MERGE_LSB = 9;
+  localparam int unsigned IRQ_STATUS_RUN_MERGE_W = 1;
 
   // irq_mask
   localparam logic [15:0] IRQ_MASK_ADDR = 16'h0018;
-  localparam logic [31:0] IRQ_MASK_MASK = 32'h000001FF;
+  localparam logic [31:0] IRQ_MASK_MASK = 32'h000003FF;
   localparam logic [31:0] IRQ_MASK_RESET = 32'h00000000;
   localparam int unsigned IRQ_MASK_ENABLE_LSB = 0;
-  localparam int unsigned IRQ_MASK_ENABLE_W = 9;
+  localparam int unsigned IRQ_MASK_ENABLE_W = 10;
 
   // bunch
   localparam logic [15:0] BUNCH_ADDR = 16'h001C;
@@ -490,6 +492,24 @@ package gt_regs_pkg;
   localparam int unsigned OCCUPANCY_CURRENT_W = 11;
   localparam int unsigned OCCUPANCY_HIGH_WATER_LSB = 16;
   localparam int unsigned OCCUPANCY_HIGH_WATER_W = 11;
+
+  // run_merges
+  localparam logic [15:0] RUN_MERGES_ADDR = 16'h0428;
+  localparam logic [31:0] RUN_MERGES_MASK = 32'h0000FFFF;
+  localparam logic [31:0] RUN_MERGES_RESET = 32'h00000000;
+  localparam int unsigned RUN_MERGES_COUNT_LSB = 0;
+  localparam int unsigned RUN_MERGES_COUNT_W = 16;
+
+  // throttle_hyst
+  localparam logic [15:0] THROTTLE_HYST_ADDR = 16'h042C;
+  localparam logic [31:0] THROTTLE_HYST_MASK = 32'h07FF7F0F;
+  localparam logic [31:0] THROTTLE_HYST_RESET = 32'h00200401;
+  localparam int unsigned THROTTLE_HYST_SLOTS_LSB = 0;
+  localparam int unsigned THROTTLE_HYST_SLOTS_W = 4;
+  localparam int unsigned THROTTLE_HYST_L1A_FIFO_LSB = 8;
+  localparam int unsigned THROTTLE_HYST_L1A_FIFO_W = 7;
+  localparam int unsigned THROTTLE_HYST_BLOCK_BEATS_LSB = 16;
+  localparam int unsigned THROTTLE_HYST_BLOCK_BEATS_W = 11;
 
   // zs_cfg
   localparam logic [15:0] ZS_CFG_ADDR = 16'h0500;
