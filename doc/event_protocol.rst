@@ -357,6 +357,6 @@ Differences from the RTL
 The RTL of gt_l1b follows :doc:`interface`, which is stricter than the rules above in the following points. The output model has not been rerun with these rules.
 
 * After one lost L1A, every L1A is lost until the next resync. The models lose an L1A only while the L1A FIFO is full.
-* While the throttle is FULL an event-counter reset is deferred to the next resync. Lost fragments after such a reset keep numbers that continue from before it, while the front ends restart at 0, and nothing in the fragment flags this.
+* After a lost L1A an event-counter reset is deferred to the next resync. Lost fragments after such a reset keep numbers that continue from before it, while the front ends restart at 0, and nothing in the fragment flags this.
 * Lost events are held in the run queue after the FIFO entries, rather than as a lost count beside the newest entry.
 * Taking an L1A FIFO entry rebases the first number of the oldest run on the entry's own number.

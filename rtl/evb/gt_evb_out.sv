@@ -134,6 +134,7 @@ module gt_evb_out
     record_status.prim_bad        = desc_q.record.prim_bad;
     record_status.flag_single     = desc_q.record.flag_single;
     record_status.flag_bad        = desc_q.record.flag_bad;
+    record_status.renumbered      = desc_q.renumbered;
     decision_status.filter_enable = build_out_decision.filter_enable;
     decision_status.above_min     = build_out_decision.above_min;
     decision_status.above_max     = build_out_decision.above_max;
@@ -144,6 +145,7 @@ module gt_evb_out
       record_status.prim_bad    = l1b_evb_desc.record.prim_bad;
       record_status.flag_single = l1b_evb_desc.record.flag_single;
       record_status.flag_bad    = l1b_evb_desc.record.flag_bad;
+      record_status.renumbered  = l1b_evb_desc.renumbered;
     end
   end
 
@@ -164,9 +166,10 @@ module gt_evb_out
         header_next.orbit  = l1b_evb_desc.orbit;
         header_next.status = record_status;
       end else begin
-        header_next.bunch  = '0;
-        header_next.orbit  = '0;
-        header_next.status = '0;
+        header_next.bunch             = '0;
+        header_next.orbit             = '0;
+        header_next.status            = '0;
+        header_next.status.renumbered = l1b_evb_desc.renumbered;
       end
     end else if (decide_reject) begin
       header_next.event_type = EVENT_REJECTED;

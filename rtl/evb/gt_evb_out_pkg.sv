@@ -27,7 +27,8 @@ package gt_evb_out_pkg;
   } gt_evb_out_beat_t;
 
   typedef struct packed {
-    logic [6:0] zero;
+    logic [5:0] zero;
+    logic       renumbered;
     logic       incomplete;
     logic       in_window;
     logic       above_max;

@@ -32,6 +32,7 @@ module gt_l1b
     output logic            [        SLOT_W:0] l1b_tcd_open_slots,
     output logic            [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
     output logic                               l1b_tcd_lost,
+    output logic                               l1b_tcd_runs_full,
     output gt_l1b_events_t                     l1b_csr_events,
     output logic            [     EVENT_W-1:0] l1b_csr_next_event
 );
@@ -60,6 +61,7 @@ module gt_l1b
   logic runs_events_flushed;
   logic runs_events_renumbered;
   logic [EVENT_W-1:0] runs_events_first;
+  logic runs_events_merge;
 
   gt_l1b_lbuf u_lbuf (
       .clk                     (clk),
@@ -106,6 +108,7 @@ module gt_l1b
       .runs_events_flushed       (runs_events_flushed),
       .runs_events_renumbered    (runs_events_renumbered),
       .runs_events_first         (runs_events_first),
+      .runs_events_merge         (runs_events_merge),
       .l1b_evb_desc              (l1b_evb_desc),
       .l1b_evb_desc_valid        (l1b_evb_desc_valid),
       .evb_l1b_desc_pop          (evb_l1b_desc_pop),
@@ -128,7 +131,9 @@ module gt_l1b
       .runs_events_valid         (runs_events_valid),
       .runs_events_flushed       (runs_events_flushed),
       .runs_events_renumbered    (runs_events_renumbered),
-      .runs_events_first         (runs_events_first)
+      .runs_events_first         (runs_events_first),
+      .runs_events_merge         (runs_events_merge),
+      .runs_tcd_full             (l1b_tcd_runs_full)
   );
 
   gt_l1b_slots u_slots (

@@ -31,6 +31,7 @@ module gt_l1b_events
     input  logic                                   runs_events_flushed,
     input  logic                                   runs_events_renumbered,
     input  logic           [     EVENT_W-1:0]      runs_events_first,
+    input  logic                                   runs_events_merge,
     // descriptors in output order
     output gt_frag_desc_t                          l1b_evb_desc,
     output logic                                   l1b_evb_desc_valid,
@@ -107,8 +108,7 @@ module gt_l1b_events
     tcd_timing.xing_start,
     tcd_timing.phase,
     tcd_timing.bc0,
-    commit_lookup.xing,
-    runs_events_renumbered
+    commit_lookup.xing
   };
 
   // classification, resync and ECR first
@@ -269,6 +269,7 @@ module gt_l1b_events
       l1b_evb_desc.event_type   = show_flushed ? EVENT_FLUSHED : EVENT_LOST;
       l1b_evb_desc.event_number = runs_events_first;
     end
+    l1b_evb_desc.renumbered = runs_events_renumbered;
   end
 
   assign desc_pop = evb_l1b_desc_pop && l1b_evb_desc_valid;
@@ -359,6 +360,7 @@ module gt_l1b_events
       l1b_csr_events.stale       <= stale_owed_q != '0;
       l1b_csr_events.empty_event <= l1a_accept && !l1a_normal;
       l1b_csr_events.lost_event  <= l1a_lost;
+      l1b_csr_events.run_merge   <= runs_events_merge;
       l1b_tcd_lost               <= l1a_lost;
     end
   end

@@ -16,7 +16,10 @@ module gt_l1b_runs
     output logic               runs_events_valid,
     output logic               runs_events_flushed,
     output logic               runs_events_renumbered,
-    output logic [EVENT_W-1:0] runs_events_first
+    output logic [EVENT_W-1:0] runs_events_first,
+    // merge of a full queue, and the queue at its limit
+    output logic               runs_events_merge,
+    output logic               runs_tcd_full
 );
 
   localparam int unsigned RunCountW = RUN_PTR_W + 1;
@@ -151,5 +154,8 @@ module gt_l1b_runs
   assign runs_events_flushed = runs_q[0].flushed;
   assign runs_events_renumbered = runs_q[0].renumbered;
   assign runs_events_first = runs_q[0].first;
+
+  assign runs_events_merge = events_runs_append && queue_full;
+  assign runs_tcd_full = run_count_q == RunCountW'(RUN_DEPTH);
 
 endmodule

@@ -313,6 +313,7 @@ package gt_pkg;
   typedef struct packed {
     gt_throttle_level_t warn;
     gt_throttle_level_t busy;
+    gt_throttle_level_t hyst;
   } gt_throttle_cfg_t;
 
   // readout-path configuration
@@ -370,6 +371,7 @@ package gt_pkg;
     logic stale;
     logic empty_event;
     logic lost_event;
+    logic run_merge;
   } gt_l1b_events_t;
 
   // readout link counter pulses
@@ -451,6 +453,7 @@ package gt_pkg;
 
   // one fragment to send, in output order
   typedef struct packed {
+    logic               renumbered;
     gt_event_type_e     event_type;
     logic [EVENT_W-1:0] event_number;
     logic [BUNCH_W-1:0] bunch;

@@ -199,6 +199,12 @@ module gt_evb_out_chk
         )
     );
 
+  // a run is never unmarked, so a marked header needs a marked descriptor
+  desc_renumbered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop && words[3][WordW/2+9] |-> l1b_evb_desc.renumbered)
+  else $error("renumbered header for an unmarked descriptor");
+
   // a resync in the pop cycle shows the same event as flushed
   desc_type_a :
   assert property (@(posedge clk) disable iff (!rst_n) evb_l1b_desc_pop && !resync |->

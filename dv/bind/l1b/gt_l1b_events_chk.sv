@@ -83,12 +83,26 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid)
   else $error("descriptor popped while not valid");
 
+  // A merge may mark the run of the descriptor on show, so the mark alone may
+  // rise before the pop.
+  gt_frag_desc_t desc_unmarked;
+
+  always_comb begin
+    desc_unmarked = desc;
+    desc_unmarked.renumbered = 1'b0;
+  end
+
   desc_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && !desc_pop |=> flush || (desc_valid && $stable(
-      desc
+      desc_unmarked
   )))
   else $error("descriptor changed before its pop");
+
+  desc_mark_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc.renumbered && !desc_pop |=> desc.renumbered)
+  else $error("renumbered mark of a shown descriptor cleared");
 
   // numbers restart at 0 after resync or ECR and are consecutive otherwise
   desc_consecutive_a :
@@ -96,6 +110,11 @@ module gt_l1b_events_chk
       desc_pop && desc_valid && popped_q |->
       desc.event_number == last_number_q + 1'b1 || desc.event_number == '0)
   else $error("descriptor event number %0d after %0d", desc.event_number, last_number_q);
+
+  desc_renumbered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> desc.renumbered == runs_renumbered)
+  else $error("descriptor and run queue disagree on the renumbered mark");
 
   fifo_number_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)

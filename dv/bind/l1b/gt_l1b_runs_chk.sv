@@ -9,8 +9,12 @@ module gt_l1b_runs_chk
     input logic [RUN_DEPTH-1:0][RunW-1:0] runs,
     input logic [  RUN_PTR_W:0]           run_count,
     input logic                           open,
+    input logic                           flush,
+    input logic                           close,
     input logic                           consume,
-    input logic                           append
+    input logic                           append,
+    input logic                           merge,
+    input logic                           full
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -18,18 +22,32 @@ module gt_l1b_runs_chk
   always_ff @(posedge clk) started_q <= 1'b1;
 
   logic [RUN_DEPTH-1:0] flushed;
+  logic [RUN_DEPTH-1:0] renumbered;
   logic [RUN_DEPTH-1:0] saturated;
   logic [RUN_DEPTH-1:0] empty;
   logic [RUN_PTR_W-1:0] tail;
   logic                 unused_runs;
 
   for (genvar index = 0; index < RUN_DEPTH; index++) begin : g_fields
-    assign flushed[index]   = runs[index][RunW-1];
-    assign saturated[index] = runs[index][RUN_COUNT_W-1:0] == '1;
-    assign empty[index]     = runs[index][RUN_COUNT_W-1:0] == '0;
+    assign flushed[index]    = runs[index][RunW-1];
+    assign renumbered[index] = runs[index][RunW-2];
+    assign saturated[index]  = runs[index][RUN_COUNT_W-1:0] == '1;
+    assign empty[index]      = runs[index][RUN_COUNT_W-1:0] == '0;
   end
 
   assign tail = RUN_PTR_W'(run_count - 1'b1);
+
+  // an L1A that needs a new run while the queue holds its depth, after the
+  // resync and the fragment taken in the same cycle
+  logic head_leaves;
+  logic open_after;
+  logic [RUN_PTR_W:0] count_after;
+  logic overrun;
+
+  assign head_leaves = consume && (run_count != '0) && (runs[0][RUN_COUNT_W-1:0] == RUN_COUNT_W'(1));
+  assign count_after = run_count - (RUN_PTR_W + 1)'(head_leaves);
+  assign open_after = open && !flush && !close && (count_after != '0);
+  assign overrun = append && !open_after && (count_after == (RUN_PTR_W + 1)'(RUN_DEPTH));
 
   // numbering fields are not checked here
   assign unused_runs = ^runs;
@@ -65,6 +83,28 @@ module gt_l1b_runs_chk
   assert property (@(posedge clk) disable iff (!rst_n) open |-> !flushed[tail])
   else $error("open run is flushed");
 
+  // a full queue is never overrun without the mark
+  overrun_reported_a :
+  assert property (@(posedge clk) disable iff (!rst_n) merge == overrun)
+  else $error("run queue merge pulse %0b for an overrun %0b", $sampled(merge), $sampled(overrun));
+
+  overrun_merges_flushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overrun && (flushed[1] || flush) |=> renumbered[0]
+      && run_count == (RUN_PTR_W + 1)'(RUN_DEPTH))
+  else $error("merged flushed runs not marked renumbered");
+
+  overrun_joins_newest_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overrun && !(flushed[1] || flush) |=> renumbered[RUN_DEPTH-1]
+      && run_count == (RUN_PTR_W + 1)'(RUN_DEPTH))
+  else $error("newest run joined without the renumbered mark");
+
+  full_at_depth_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      full == (run_count == (RUN_PTR_W + 1)'(RUN_DEPTH)))
+  else $error("run queue full flag differs from its count");
+
   no_count_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) append && open |-> !saturated[tail])
   else $error("run count overflow");
@@ -77,6 +117,10 @@ bind gt_l1b_runs gt_l1b_runs_chk u_gt_l1b_runs_chk (
     .runs     (runs_q),
     .run_count(run_count_q),
     .open     (open_q),
+    .flush    (events_runs_flush),
+    .close    (events_runs_close),
     .consume  (events_runs_consume),
-    .append   (events_runs_append)
+    .append   (events_runs_append),
+    .merge    (runs_events_merge),
+    .full     (runs_tcd_full)
 );

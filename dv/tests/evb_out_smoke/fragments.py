@@ -53,7 +53,7 @@ RECORD = Layout(
     ("above_max", 1), ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21),
     ("quadrant", 76), ("flag", 64), ("class_code", 64), ("halo_missing", 8),
 )
-DESC = Layout(("event_type", 3), ("event_number", 24), ("bunch", 12), ("orbit", 32),
+DESC = Layout(("renumbered", 1), ("event_type", 3), ("event_number", 24), ("bunch", 12), ("orbit", 32),
               ("slot", 3), ("record", RECORD.width))
 DECISION = Layout(
     ("reject", 1), ("incomplete", 1), ("filter_enable", 1), ("above_min", 1),
@@ -150,18 +150,19 @@ def expected_fragment(desc, decision=None, blocks=None):
     kind = desc["event_type"]
     record = desc["record"]
     number = desc["event_number"]
+    marked = desc.get("renumbered", 0) << 9
     if kind == NORMAL and decision["reject"]:
-        status = record_status(record) | decision_status(decision)
+        status = record_status(record) | decision_status(decision) | marked
         beats = [header_beat(number, REJECTED, desc["bunch"], desc["orbit"], status, 2)]
     elif kind == NORMAL:
-        status = record_status(record) | decision_status(decision)
+        status = record_status(record) | decision_status(decision) | marked
         data = [beat for block in blocks for beat in block]
         length = 1 + 4 + 2 + len(data) + 1
         beats = [header_beat(number, NORMAL, desc["bunch"], desc["orbit"], status, length)]
         beats += trigger_beats(record) + flag_beats(record, decision) + data
     elif kind == EMPTY:
         beats = [header_beat(number, EMPTY, desc["bunch"], desc["orbit"],
-                             record_status(record), 2)]
+                             record_status(record) | marked, 2)]
     else:
-        beats = [header_beat(number, kind, 0, 0, 0, 2)]
+        beats = [header_beat(number, kind, 0, 0, marked, 2)]
     return beats + [trailer_beat(beats)]

@@ -18,9 +18,9 @@ class Event:
     def __init__(self, rng, number, kind, reject, max_block):
         self.number = number
         self.kind = kind
-        self.desc = dict(event_type=kind, event_number=number, bunch=rng.getrandbits(12),
-                         orbit=rng.getrandbits(32), slot=rng.getrandbits(3),
-                         record=random_record(rng))
+        self.desc = dict(renumbered=int(rng.random() < 0.2), event_type=kind, event_number=number,
+                         bunch=rng.getrandbits(12), orbit=rng.getrandbits(32),
+                         slot=rng.getrandbits(3), record=random_record(rng))
         self.decision = random_decision(rng, reject) if kind == NORMAL else None
         self.blocks = None
         if kind == NORMAL and not reject:

@@ -14,6 +14,7 @@ from structs import (
 ORBIT_LEN = 64
 FIFO_DEPTH = 64
 SLOTS = 8
+RUN_DEPTH = 16
 EVENT_MASK = (1 << 24) - 1
 # trigger-path results of crossing X arrive in crossing X + 3, the flags in X + 5
 PRIM_DELAY, PRIM_PHASE = 3, 5
@@ -32,7 +33,6 @@ class Bench:
         self.injects = {}
         self.skip = set()
         self.pop_chance = 0.5
-        self.exact_runs = True
         self.release_slow = 0.3
         self.cycle = 0
         self.phase = 0
@@ -53,9 +53,15 @@ class Bench:
         self.timeout_due = {}
         self.releases = deque()
         self.last_release = 0
-        self.counts = dict(single=0, double=0, stale=0, empty=0, lost=0, tcd_lost=0)
-        self.seen = dict(single=0, double=0, stale=0, empty=0, lost=0, tcd_lost=0)
+        self.counts = dict(single=0, double=0, stale=0, empty=0, lost=0, tcd_lost=0, merge=0)
+        self.seen = dict(single=0, double=0, stale=0, empty=0, lost=0, tcd_lost=0, merge=0)
+        # run queue as the specification states it, oldest run first
+        self.runs = []
+        self.run_open = False
+        self.append_due = None
+        self.full_cycles = 0
         self.popped = []
+        self.marked = []
         self.bcasts = 0
         self.timeouts = 0
 
@@ -199,7 +205,11 @@ class Bench:
             ecr=int("ecr" in commands))
 
     def apply_commands(self, commands, throttle):
+        self.append_due = None
         if "resync" in commands:
+            for run in self.runs:
+                run["flushed"] = True
+            self.run_open = False
             self.expected = deque(dict(type=FLUSHED, number=e["number"]) for e in self.expected)
             self.fifo_count = 0
             self.lost = False
@@ -211,10 +221,12 @@ class Bench:
             self.releases.clear()
         if "ecr" in commands and ("resync" in commands or not self.lost):
             self.next_event = 0
+            self.run_open = False
         if "l1a" not in commands:
             return
         number = self.next_event
         self.next_event = (number + 1) & EVENT_MASK
+        self.append_due = number
         if self.lost or self.fifo_count == FIFO_DEPTH:
             self.expected.append(dict(type=LOST, number=number))
             self.counts["lost"] += 1
@@ -237,10 +249,44 @@ class Bench:
         self.accepted[self.xing] = self.accepted.get(self.xing, 0) + 1
         self.expected.append(entry)
 
+    def run_take(self, entry, number):
+        """The output takes one fragment from the oldest run."""
+        run = self.runs[0]
+        run["first"] = (number + 1) & EVENT_MASK
+        run["count"] -= 1
+        if run["count"] == 0:
+            self.runs.pop(0)
+            if not self.runs:
+                self.run_open = False
+
+    def run_append(self):
+        """The L1A of this cycle, after the resync, ECR and fragment taken."""
+        if self.append_due is None:
+            return
+        if self.run_open:
+            self.runs[-1]["count"] += 1
+            return
+        self.run_open = True
+        if len(self.runs) == RUN_DEPTH:
+            self.counts["merge"] += 1
+            if self.runs[1]["flushed"]:
+                self.runs[0]["count"] += self.runs[1]["count"]
+                self.runs[0]["renumbered"] = True
+                self.runs.pop(1)
+            else:
+                self.runs[-1]["count"] += 1
+                self.runs[-1]["renumbered"] = True
+                return
+        self.runs.append(dict(first=self.append_due, count=1, flushed=False, renumbered=False))
+
     # registered outputs, checked against the state after the previous cycle
 
     def check_registered(self):
         dut = self.dut
+        full = len(self.runs) == RUN_DEPTH
+        assert int(dut.l1b_tcd_runs_full.value) == int(full), \
+            f"cycle {self.cycle}: run queue full {int(dut.l1b_tcd_runs_full.value)}, {len(self.runs)} runs"
+        self.full_cycles += int(full)
         assert int(dut.l1b_tcd_fifo_count.value) == self.fifo_count, \
             f"cycle {self.cycle}: fifo count {int(dut.l1b_tcd_fifo_count.value)} != {self.fifo_count}"
         assert int(dut.l1b_tcd_open_slots.value) == len(self.slots), \
@@ -248,7 +294,8 @@ class Bench:
         assert int(dut.l1b_csr_next_event.value) == self.next_event, f"cycle {self.cycle}: next event"
         events = EVENTS.unpack(int(dut.l1b_csr_events.value))
         for name, field in (("single", "ecc_single"), ("double", "ecc_double"),
-                            ("stale", "stale"), ("empty", "empty_event"), ("lost", "lost_event")):
+                            ("stale", "stale"), ("empty", "empty_event"), ("lost", "lost_event"),
+                            ("merge", "run_merge")):
             self.seen[name] += events[field]
         self.seen["tcd_lost"] += int(dut.l1b_tcd_lost.value)
         if int(dut.l1b_csr_inject_done.value):
@@ -289,13 +336,26 @@ class Bench:
         got = DESC.unpack(int(self.dut.l1b_evb_desc.value))
         assert got["event_type"] == entry["type"], \
             f"cycle {self.cycle}: type {got['event_type']} != {entry}"
-        if entry["type"] in (LOST, FLUSHED) and not self.exact_runs:
-            entry = dict(entry, number=got["event_number"])
-        assert got["event_number"] == entry["number"], \
-            f"cycle {self.cycle}: number {got['event_number']} != {entry}, after {self.popped[-6:]}"
+        assert self.runs, f"cycle {self.cycle}: descriptor with an empty run queue"
+        run = self.runs[0]
+        assert got["renumbered"] == int(run["renumbered"]), \
+            f"cycle {self.cycle}: renumbered {got['renumbered']}, run {run}"
+        number = entry["number"]
+        if entry["type"] in (LOST, FLUSHED):
+            # numbered on from the fragment before it in its run
+            number = run["first"]
+            assert run["renumbered"] or number == entry["number"], \
+                f"cycle {self.cycle}: unmarked run {run} for {entry}"
+        assert got["event_number"] == number, \
+            f"cycle {self.cycle}: number {got['event_number']} != {number} {entry}, after {self.popped[-6:]}"
+        if got["event_number"] != entry["number"]:
+            assert got["renumbered"], f"cycle {self.cycle}: wrong number without the mark {entry}"
+        self.marked.append(got["renumbered"])
+        self.run_take(entry, number)
         if entry["type"] in (NORMAL, EMPTY):
             lookup = self.lookups[entry["xing"]]
-            want = dict(event_type=entry["type"], event_number=entry["number"],
+            want = dict(renumbered=int(run["renumbered"]), event_type=entry["type"],
+                        event_number=entry["number"],
                         bunch=entry["bunch"], orbit=entry["orbit"], slot=entry["slot"],
                         record=lookup["record"])
             if got != want:
@@ -307,7 +367,7 @@ class Bench:
         else:
             assert got["bunch"] == 0 and got["orbit"] == 0 and got["record"] == 0, \
                 f"cycle {self.cycle}: lost or flushed descriptor carries data"
-        self.popped.append((entry["type"], entry["number"]))
+        self.popped.append((entry["type"], got["event_number"]))
 
     # one crossing phase per cycle
 
@@ -355,6 +415,7 @@ class Bench:
                 self.fifo_count -= 1
             pop = 1
         dut.evb_l1b_desc_pop.value = pop
+        self.run_append()
 
         release = 0
         if self.releases and self.releases[0][0] <= self.cycle and self.phase != 1:
@@ -378,4 +439,5 @@ class Bench:
         for _ in range(16):
             await self.step()
         assert not self.expected, f"{len(self.expected)} descriptors never shown"
+        assert not self.runs, f"runs left after the drain: {self.runs}"
         assert self.counts == self.seen, f"counters {self.seen} != {self.counts}"

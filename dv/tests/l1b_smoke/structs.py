@@ -61,12 +61,12 @@ RECORD = Layout(
     ("above_max", 1), ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21),
     ("quadrant", 76), ("flag", 64), ("class_code", 64), ("halo_missing", 8),
 )
-DESC = Layout(("event_type", 3), ("event_number", 24), ("bunch", 12), ("orbit", 32),
+DESC = Layout(("renumbered", 1), ("event_type", 3), ("event_number", 24), ("bunch", 12), ("orbit", 32),
               ("slot", 3), ("record", RECORD.width))
 BCAST = Layout(("slot", 3), ("event_number", 24), ("bunch", 12), ("flag", 64),
                ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16))
 EVENTS = Layout(("ecc_single", 1), ("ecc_double", 1), ("stale", 1), ("empty_event", 1),
-                ("lost_event", 1))
+                ("lost_event", 1), ("run_merge", 1))
 
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
 READY, WARNING, BUSY, FULL, OUT_OF_SYNC = range(5)

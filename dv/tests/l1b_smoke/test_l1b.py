@@ -49,7 +49,7 @@ async def stale_and_ecc(dut):
     await bench.start()
     await bench.run(1100)
     await bench.drain()
-    assert bench.counts == dict(single=3, double=2, stale=6, empty=0, lost=0, tcd_lost=0), \
+    assert bench.counts == dict(single=3, double=2, stale=6, empty=0, lost=0, tcd_lost=0, merge=0), \
         bench.counts
 
 
@@ -116,7 +116,6 @@ async def run_queue_overflow(dut):
     """More ECR segments than runs: one descriptor per L1A in order, own numbers kept."""
     bench = Bench(dut, seed=16, latency=20, timeout=200)
     bench.release_slow = 0.0
-    bench.exact_runs = False
     for base in (30, 90):
         for xing in (0, 4, 8, 12, 16, 18, 22):
             bench.commands[base + xing] = {"l1a"}
@@ -136,3 +135,54 @@ async def run_queue_overflow(dut):
     assert bench.popped[:7] == [(NORMAL, number) for number in numbers], bench.popped
     assert [kind for kind, _ in bench.popped[7:14]] == [FLUSHED] * 7, bench.popped
     assert bench.popped[14:] == [(NORMAL, 0), (NORMAL, 1)], bench.popped
+
+
+@cocotb.test(timeout_time=360, timeout_unit="us")
+async def run_queue_limit_merges_flushed(dut):
+    """Resyncs with the output held fill the run queue, then merges mark every fragment they touch."""
+    bench = Bench(dut, seed=17, latency=20, timeout=200)
+    bench.release_slow = 0.0
+    bench.commands[30] = {"l1a"}
+    for pair in range(1, 21):
+        bench.commands[30 + 4 * pair] = {"l1a", "resync"}
+        bench.commands[32 + 4 * pair] = {"l1a"}
+    await bench.start()
+    bench.pop_chance = 0.0
+    await bench.run(130)
+    assert len(bench.runs) == 16 and bench.full_cycles > 8 * 35, (len(bench.runs), bench.full_cycles)
+    assert bench.counts["merge"] == 5, bench.counts
+    await bench.drain()
+    assert bench.seen["merge"] == 5
+
+    # the first L1A and five pairs merged into one marked run of eleven, numbered on
+    numbers = [number for _, number in bench.popped]
+    assert [kind for kind, _ in bench.popped] == [FLUSHED] * 39 + [NORMAL] * 2, bench.popped
+    assert numbers[:11] == list(range(11)), numbers
+    assert bench.marked == [1] * 11 + [0] * 30, bench.marked
+    assert numbers[11:] == [0, 1] * 15, numbers
+
+
+@cocotb.test(timeout_time=360, timeout_unit="us")
+async def run_queue_limit_joins_newest(dut):
+    """ECRs with the output held fill the run queue, and a lost L1A joining the newest run is marked."""
+    bench = Bench(dut, seed=18, latency=20, timeout=200)
+    bench.release_slow = 0.0
+    for xing in range(30, 46):
+        bench.commands[xing] = {"l1a", "ecr"}
+    for xing in range(46, 94):
+        bench.commands[xing] = {"l1a"}
+    bench.commands[94] = {"l1a", "ecr"}
+    bench.commands[95] = {"l1a"}
+    bench.commands[96] = {"l1a", "ecr"}
+    await bench.start()
+    bench.pop_chance = 0.0
+    await bench.run(100)
+    assert len(bench.runs) == 16 and bench.runs[-1]["renumbered"], bench.runs[-2:]
+    assert bench.counts["merge"] == 1 and bench.counts["lost"] == 3, bench.counts
+    await bench.drain()
+
+    # the lost fragments continue the numbers of the joined run, not their own 0, 1 and 2
+    kinds = [kind for kind, _ in bench.popped]
+    assert kinds.count(LOST) == 3 and kinds[-3:] == [LOST] * 3, kinds
+    assert [number for _, number in bench.popped[-3:]] == [49, 50, 51], bench.popped[-4:]
+    assert bench.marked == [0] * 15 + [1] * 52, bench.marked
