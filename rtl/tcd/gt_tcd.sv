@@ -13,6 +13,7 @@ module gt_tcd
     input  logic             [        SLOT_W:0] l1b_tcd_open_slots,
     input  logic             [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
     input  logic                                l1b_tcd_lost,
+    input  logic                                l1b_tcd_runs_full,
     input  logic             [   BLOCK_PTR_W:0] evb_tcd_occupancy,
     // timing broadcast and throttle
     output gt_timing_t                          tcd_timing,
@@ -191,6 +192,7 @@ module gt_tcd
       .l1b_tcd_open_slots  (l1b_tcd_open_slots),
       .l1b_tcd_fifo_count  (l1b_tcd_fifo_count),
       .l1b_tcd_lost        (l1b_tcd_lost),
+      .l1b_tcd_runs_full   (l1b_tcd_runs_full),
       .evb_tcd_occupancy   (evb_tcd_occupancy),
       .timing_resync       (strobe_resync),
       .timing_oos          (|oos_cause),

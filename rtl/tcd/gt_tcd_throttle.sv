@@ -7,6 +7,7 @@ module gt_tcd_throttle
     input  logic             [        SLOT_W:0] l1b_tcd_open_slots,
     input  logic             [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
     input  logic                                l1b_tcd_lost,
+    input  logic                                l1b_tcd_runs_full,
     input  logic             [   BLOCK_PTR_W:0] evb_tcd_occupancy,
     // strobe-cycle resync and out-of-sync from the timing logic
     input  logic                                timing_resync,
@@ -14,23 +15,55 @@ module gt_tcd_throttle
     output gt_throttle_e                        tcd_throttle
 );
 
+  typedef struct packed {
+    logic [SLOT_W+1:0]         slots;
+    logic [L1A_FIFO_PTR_W+1:0] l1a_fifo;
+    logic [BLOCK_PTR_W+1:0]    block_beats;
+  } margin_sum_t;
+
   logic         full_q;
   logic         oos_q;
+  logic         warn_q;
+  logic         busy_q;
   gt_throttle_e state_q;
 
   logic         full_d;
   logic         oos_d;
-  logic         level_warn;
-  logic         level_busy;
+  logic         warn_d;
+  logic         busy_d;
+  margin_sum_t  with_margin;
+  logic         set_warn;
+  logic         set_busy;
+  logic         keep_warn;
+  logic         keep_busy;
   gt_throttle_e state_d;
 
-  // occupancy levels
-  assign level_warn = (l1b_tcd_open_slots >= csr_tcd_throttle_cfg.warn.slots)
+  // occupancies raised by their margins, one bit wider so nothing wraps
+  assign with_margin.slots = (SLOT_W + 2)'(l1b_tcd_open_slots)
+      + (SLOT_W + 2)'(csr_tcd_throttle_cfg.hyst.slots);
+  assign with_margin.l1a_fifo = (L1A_FIFO_PTR_W + 2)'(l1b_tcd_fifo_count)
+      + (L1A_FIFO_PTR_W + 2)'(csr_tcd_throttle_cfg.hyst.l1a_fifo);
+  assign with_margin.block_beats = (BLOCK_PTR_W + 2)'(evb_tcd_occupancy)
+      + (BLOCK_PTR_W + 2)'(csr_tcd_throttle_cfg.hyst.block_beats);
+
+  // levels set at their thresholds
+  assign set_warn = (l1b_tcd_open_slots >= csr_tcd_throttle_cfg.warn.slots)
       || (l1b_tcd_fifo_count >= csr_tcd_throttle_cfg.warn.l1a_fifo)
       || (evb_tcd_occupancy >= csr_tcd_throttle_cfg.warn.block_beats);
-  assign level_busy = (l1b_tcd_open_slots >= csr_tcd_throttle_cfg.busy.slots)
+  assign set_busy = (l1b_tcd_open_slots >= csr_tcd_throttle_cfg.busy.slots)
       || (l1b_tcd_fifo_count >= csr_tcd_throttle_cfg.busy.l1a_fifo)
       || (evb_tcd_occupancy >= csr_tcd_throttle_cfg.busy.block_beats);
+
+  // and kept down to the threshold less the margin
+  assign keep_warn = (with_margin.slots >= (SLOT_W + 2)'(csr_tcd_throttle_cfg.warn.slots))
+      || (with_margin.l1a_fifo >= (L1A_FIFO_PTR_W + 2)'(csr_tcd_throttle_cfg.warn.l1a_fifo))
+      || (with_margin.block_beats >= (BLOCK_PTR_W + 2)'(csr_tcd_throttle_cfg.warn.block_beats));
+  assign keep_busy = (with_margin.slots >= (SLOT_W + 2)'(csr_tcd_throttle_cfg.busy.slots))
+      || (with_margin.l1a_fifo >= (L1A_FIFO_PTR_W + 2)'(csr_tcd_throttle_cfg.busy.l1a_fifo))
+      || (with_margin.block_beats >= (BLOCK_PTR_W + 2)'(csr_tcd_throttle_cfg.busy.block_beats));
+
+  assign warn_d = set_warn || (warn_q && keep_warn && !timing_resync);
+  assign busy_d = set_busy || (busy_q && keep_busy && !timing_resync);
 
   // sticky states, cleared by resync before the causes of the same cycle set them
   assign full_d = l1b_tcd_lost || (full_q && !timing_resync);
@@ -40,11 +73,11 @@ module gt_tcd_throttle
   always_comb begin
     if (oos_d) begin
       state_d = THROTTLE_OUT_OF_SYNC;
-    end else if (full_d) begin
+    end else if (full_d || l1b_tcd_runs_full) begin
       state_d = THROTTLE_FULL;
-    end else if (level_busy) begin
+    end else if (busy_d) begin
       state_d = THROTTLE_BUSY;
-    end else if (level_warn) begin
+    end else if (warn_d) begin
       state_d = THROTTLE_WARNING;
     end else begin
       state_d = THROTTLE_READY;
@@ -55,10 +88,14 @@ module gt_tcd_throttle
     if (!rst_n) begin
       full_q  <= 1'b0;
       oos_q   <= 1'b0;
+      warn_q  <= 1'b0;
+      busy_q  <= 1'b0;
       state_q <= THROTTLE_READY;
     end else begin
       full_q  <= full_d;
       oos_q   <= oos_d;
+      warn_q  <= warn_d;
+      busy_q  <= busy_d;
       state_q <= state_d;
     end
   end

@@ -5,7 +5,9 @@ module gt_tcd_chk
     input logic          rst_n,
     input gt_timing_t    tcd_timing,
     input gt_throttle_e  tcd_throttle,
-    input gt_oos_cause_t tcd_csr_oos_cause
+    input gt_oos_cause_t tcd_csr_oos_cause,
+    input logic          l1b_tcd_lost,
+    input logic          l1b_tcd_runs_full
 );
 
   default clocking cb @(posedge clk);
@@ -82,6 +84,12 @@ module gt_tcd_chk
   assert property ((|tcd_csr_oos_cause) |-> tcd_throttle == THROTTLE_OUT_OF_SYNC)
   else $error("out-of-sync cause without the out-of-sync state");
 
+  // a loss or a run queue at its limit is FULL in the next cycle, whatever the levels
+  full_at_once_a :
+  assert property ((l1b_tcd_lost || l1b_tcd_runs_full) |=>
+      tcd_throttle inside {THROTTLE_FULL, THROTTLE_OUT_OF_SYNC})
+  else $error("lost L1A or full run queue without the full state");
+
 endmodule
 
 bind gt_tcd gt_tcd_chk u_gt_tcd_chk (
@@ -89,5 +97,7 @@ bind gt_tcd gt_tcd_chk u_gt_tcd_chk (
     .rst_n            (rst_n),
     .tcd_timing       (tcd_timing),
     .tcd_throttle     (tcd_throttle),
-    .tcd_csr_oos_cause(tcd_csr_oos_cause)
+    .tcd_csr_oos_cause(tcd_csr_oos_cause),
+    .l1b_tcd_lost     (l1b_tcd_lost),
+    .l1b_tcd_runs_full(l1b_tcd_runs_full)
 );

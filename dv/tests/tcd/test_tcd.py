@@ -38,11 +38,12 @@ class TimingModel:
         self.bunch = self.orbit = self.xing = 0
         self.synced = False
         self.full = self.oos = False
+        self.warn_held = self.busy_held = False
         self.timing = dict(unpack(TIMING, 0))
         self.causes = set()
         self.throttle = READY
 
-    def cycle(self, strobe, cmd, orbit_len, levels, warn, busy, lost):
+    def cycle(self, strobe, cmd, orbit_len, levels, warn, busy, hyst, lost, runs_full=0):
         length = min(max(orbit_len, 64), 4096)
         resync = strobe and bool(cmd & RESYNC)
         causes = set()
@@ -93,13 +94,16 @@ class TimingModel:
         self.full |= bool(lost)
         self.oos |= bool(causes)
         over = lambda limit: any(levels[k] >= limit[k] for k in levels)
+        near = lambda limit: any(levels[k] + hyst[k] >= limit[k] for k in levels)
+        self.warn_held = over(warn) or (self.warn_held and near(warn) and not resync)
+        self.busy_held = over(busy) or (self.busy_held and near(busy) and not resync)
         if self.oos:
             self.throttle = OUT_OF_SYNC
-        elif self.full:
+        elif self.full or runs_full:
             self.throttle = FULL
-        elif over(busy):
+        elif self.busy_held:
             self.throttle = BUSY
-        elif over(warn):
+        elif self.warn_held:
             self.throttle = WARNING
         else:
             self.throttle = READY
@@ -115,6 +119,7 @@ class Bench:
         self.orbit_len = 64
         self.warn = dict(slots=6, l1a_fifo=32, block_beats=384)
         self.busy = dict(slots=8, l1a_fifo=48, block_beats=768)
+        self.hyst = dict(slots=1, l1a_fifo=4, block_beats=32)
         self.levels = dict(slots=0, l1a_fifo=0, block_beats=0)
         self.cycle_count = 0
         self.seen = []
@@ -125,6 +130,7 @@ class Bench:
         dut.fc_tcd_strobe.value = 0
         dut.fc_tcd_cmd.value = 0
         dut.l1b_tcd_lost.value = 0
+        dut.l1b_tcd_runs_full.value = 0
         self.drive_config()
         self.drive_levels()
         Clock(dut.clk, 2, unit="ns").start()
@@ -135,20 +141,24 @@ class Bench:
     def drive_config(self):
         # capture phase and offset are not used by the timing unit
         self.dut.csr_tcd_timing_cfg.value = (self.orbit_len << 15) | (2 << 12) | 5
-        self.dut.csr_tcd_throttle_cfg.value = (pack(LEVEL, self.warn) << 22) | pack(LEVEL, self.busy)
+        self.dut.csr_tcd_throttle_cfg.value = ((pack(LEVEL, self.warn) << 44)
+                                               | (pack(LEVEL, self.busy) << 22)
+                                               | pack(LEVEL, self.hyst))
 
     def drive_levels(self):
         self.dut.l1b_tcd_open_slots.value = self.levels["slots"]
         self.dut.l1b_tcd_fifo_count.value = self.levels["l1a_fifo"]
         self.dut.evb_tcd_occupancy.value = self.levels["block_beats"]
 
-    async def cycle(self, strobe=0, cmd=0, lost=0):
+    async def cycle(self, strobe=0, cmd=0, lost=0, runs_full=0):
         dut = self.dut
         dut.fc_tcd_strobe.value = strobe
         dut.fc_tcd_cmd.value = cmd
         dut.l1b_tcd_lost.value = lost
+        dut.l1b_tcd_runs_full.value = runs_full
         self.drive_levels()
-        self.model.cycle(strobe, cmd, self.orbit_len, self.levels, self.warn, self.busy, lost)
+        self.model.cycle(strobe, cmd, self.orbit_len, self.levels, self.warn, self.busy, self.hyst,
+                         lost, runs_full)
         await FallingEdge(dut.clk)
         self.cycle_count += 1
         got = unpack(TIMING, int(dut.tcd_timing.value))
@@ -161,11 +171,13 @@ class Bench:
         self.seen.append((got, causes, int(dut.tcd_throttle.value)))
         return got, causes
 
-    async def crossing(self, cmd=0, strobe=True, lost_at=None):
+    async def crossing(self, cmd=0, strobe=True, lost_at=None, runs_full=0, hover=None):
         results = []
         for phase in range(8):
+            if hover is not None:
+                hover(phase)
             results.append(await self.cycle(int(strobe and phase == 0), cmd if phase == 0 else 0,
-                                            int(lost_at == phase)))
+                                            int(lost_at == phase), runs_full))
         return results
 
 
@@ -227,6 +239,9 @@ async def random_commands_and_throttle(dut):
     bench = Bench(dut, seed)
     rng = bench.rng
     bench.orbit_len = rng.choice([64, 70, 100, 5000])
+    bench.hyst = rng.choice([dict(slots=0, l1a_fifo=0, block_beats=0), bench.hyst,
+                             dict(slots=rng.randint(0, 15), l1a_fifo=rng.randint(0, 127),
+                                  block_beats=rng.randint(0, 2047))])
     await bench.reset()
     await bench.cycle()
     for _ in range(3000):
@@ -245,7 +260,7 @@ async def random_commands_and_throttle(dut):
         if rng.random() < 0.05:
             bench.levels = dict(slots=rng.randint(0, 8), l1a_fifo=rng.randint(0, 64),
                                 block_beats=rng.randint(0, 1024))
-        await bench.cycle(strobe, cmd, int(rng.random() < 0.005))
+        await bench.cycle(strobe, cmd, int(rng.random() < 0.005), int(rng.random() < 0.01))
     states = {throttle for _, _, throttle in bench.seen}
     assert len(states) >= 3, f"throttle states seen {states}"
 
@@ -275,3 +290,81 @@ async def reset_in_traffic(dut):
     assert not first[0][1] and int(dut.tcd_csr_synced.value)
     for _ in range(64):
         await bench.crossing(cmd=BC0 if bench.model.bunch == 63 else 0)
+
+
+def changes(states):
+    return sum(1 for before, after in zip(states, states[1:]) if before != after)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def hysteresis_settles(dut):
+    """An occupancy hovering at a threshold keeps the throttle steady, FULL and OUT_OF_SYNC act at once."""
+    bench = Bench(dut, 7)
+    bench.orbit_len = 64
+    bench.hyst = dict(slots=0, l1a_fifo=0, block_beats=0)
+    await bench.reset()
+    await bench.cycle()
+    rng = bench.rng
+
+    def hover(name, low, high):
+        def step(_phase):
+            bench.levels = dict(slots=0, l1a_fifo=0, block_beats=0)
+            bench.levels[name] = rng.choice([low, high])
+        return step
+
+    def throttle_trace(count):
+        return [state for _, _, state in bench.seen[-count:]]
+
+    # without margins the hovering occupancy makes the throttle toggle
+    for _ in range(8):
+        await bench.crossing(hover=hover("slots", 5, 6))
+    assert changes(throttle_trace(64)) > 10, throttle_trace(64)
+
+    # with margins each hovering occupancy holds its level from the first crossing of the threshold
+    bench.hyst = dict(slots=1, l1a_fifo=4, block_beats=32)
+    bench.drive_config()
+    cases = [("slots", 5, 6, WARNING), ("slots", 7, 8, BUSY), ("l1a_fifo", 28, 32, WARNING),
+             ("l1a_fifo", 44, 48, BUSY), ("block_beats", 352, 384, WARNING),
+             ("block_beats", 736, 768, BUSY)]
+    for name, low, high, state in cases:
+        bench.levels = dict(slots=0, l1a_fifo=0, block_beats=0)
+        await bench.crossing()
+        assert throttle_trace(8) == [READY] * 8, (name, throttle_trace(8))
+        bench.levels[name] = high
+        await bench.crossing()
+        for _ in range(8):
+            await bench.crossing(hover=hover(name, low, high))
+        trace = throttle_trace(64)
+        assert trace == [state] * 64, (name, trace)
+
+        # a lost L1A and a full run queue show FULL in the next cycle, levels still held
+        await bench.crossing(lost_at=3, hover=hover(name, low, high))
+        assert bench.seen[-6][2] == state and bench.seen[-5][2] == FULL, throttle_trace(8)
+        bench.levels[name] = high
+        await bench.crossing(cmd=RESYNC)
+        assert throttle_trace(8) == [state] * 8, (name, throttle_trace(8))
+        await bench.crossing(runs_full=1, hover=hover(name, low, high))
+        assert throttle_trace(8) == [FULL] * 8, throttle_trace(8)
+        await bench.crossing(hover=hover(name, low, high))
+        assert throttle_trace(8) == [state] * 8, throttle_trace(8)
+
+        # one step below the margin releases the level at once
+        bench.levels[name] = low - 1
+        await bench.crossing()
+        assert throttle_trace(8) == [state - 1] * 8, (name, throttle_trace(8))
+
+    # a missing strobe is OUT_OF_SYNC at once, and a resync falls back to the levels
+    bench.levels = dict(slots=6, l1a_fifo=0, block_beats=0)
+    await bench.crossing()
+    assert throttle_trace(8)[-1] == WARNING
+    await bench.crossing(strobe=False)
+    assert bench.seen[-8][2] == OUT_OF_SYNC, throttle_trace(8)
+    await bench.crossing(cmd=RESYNC)
+    assert bench.seen[-8][2] == WARNING and throttle_trace(8) == [WARNING] * 8
+
+    # a resync releases a held level that its thresholds no longer set
+    bench.levels = dict(slots=5, l1a_fifo=0, block_beats=0)
+    await bench.crossing()
+    assert throttle_trace(8) == [WARNING] * 8
+    await bench.crossing(cmd=RESYNC)
+    assert throttle_trace(8) == [READY] * 8, throttle_trace(8)
