@@ -178,6 +178,8 @@ module gt_csr
       .bxa_csr_hist_status  (bxa_csr_hist_status),
       .srp_csr_halo_missing (srp_csr_halo_missing),
       .l1b_csr_ecc_double   (l1b_csr_events.ecc_double),
+      .l1b_csr_lost         (l1b_csr_events.lost_event),
+      .l1b_csr_run_merge    (l1b_csr_events.run_merge),
       .l1b_csr_next_event   (l1b_csr_next_event),
       .rin_csr_readout_error(rin_readout_error),
       .scrub_status_parity  (scrub_shadow_repair),
@@ -281,6 +283,12 @@ module gt_csr
         THROTTLE_BUSY_L1A_FIFO_W];
     csr_throttle_cfg.busy.block_beats =
         ctrl_plain[PLAIN_THROTTLE_BUSY][THROTTLE_BUSY_BLOCK_BEATS_LSB+:THROTTLE_BUSY_BLOCK_BEATS_W];
+    csr_throttle_cfg.hyst.slots = ctrl_plain[PLAIN_THROTTLE_HYST][THROTTLE_HYST_SLOTS_LSB+:
+        THROTTLE_HYST_SLOTS_W];
+    csr_throttle_cfg.hyst.l1a_fifo = ctrl_plain[PLAIN_THROTTLE_HYST][THROTTLE_HYST_L1A_FIFO_LSB+:
+        THROTTLE_HYST_L1A_FIFO_W];
+    csr_throttle_cfg.hyst.block_beats =
+        ctrl_plain[PLAIN_THROTTLE_HYST][THROTTLE_HYST_BLOCK_BEATS_LSB+:THROTTLE_HYST_BLOCK_BEATS_W];
   end
 
   // trigger link receivers and alignment

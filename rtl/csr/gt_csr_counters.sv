@@ -25,7 +25,7 @@ module gt_csr_counters
   // register words of the counters, one read port each
   localparam int unsigned TlWords = 2 * NUM_LINKS;
   localparam int unsigned RlWords = 4 * NUM_LINKS;
-  localparam int unsigned SingleWords = 7;
+  localparam int unsigned SingleWords = 8;
   localparam int unsigned Single = TlWords + RlWords + NUM_HALO_PORTS;
   localparam int unsigned NumWords = Single + SingleWords;
 
@@ -44,8 +44,8 @@ module gt_csr_counters
   logic           [     NUM_LINKS-1:0][COUNT_W-1:0]              mismatches_q;
   logic           [     NUM_LINKS-1:0][        7:0][COUNT_W-1:0] rl_count_q;
   logic           [NUM_HALO_PORTS-1:0][COUNT_W-1:0]              halo_count_q;
-  logic           [               5:0][COUNT_W-1:0]              single_count_q;
-  logic           [               5:0]                           single_event;
+  logic           [               6:0][COUNT_W-1:0]              single_count_q;
+  logic           [               6:0]                           single_event;
 
   logic           [      NumWords-1:0][ ADDR_W-1:0]              word_addr;
   logic           [      NumWords-1:0][ DATA_W-1:0]              word_data;
@@ -190,6 +190,7 @@ module gt_csr_counters
 
   // latency buffer, event and filter counters
   assign single_event = {
+    l1b_events_q.run_merge,
     reject_q,
     l1b_events_q.lost_event,
     l1b_events_q.empty_event,
@@ -198,7 +199,7 @@ module gt_csr_counters
     l1b_events_q.ecc_single
   };
 
-  for (genvar kind = 0; kind < 6; kind++) begin : g_single
+  for (genvar kind = 0; kind < 7; kind++) begin : g_single
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         single_count_q[kind] <= '0;
@@ -228,6 +229,7 @@ module gt_csr_counters
   assign word_addr[Single+4] = LOST_COUNT_ADDR;
   assign word_addr[Single+5] = REJECT_COUNT_ADDR;
   assign word_addr[Single+6] = OCCUPANCY_ADDR;
+  assign word_addr[Single+7] = RUN_MERGES_ADDR;
 
   always_comb begin
     word_data[Single] = '0;
@@ -245,6 +247,8 @@ module gt_csr_counters
     word_data[Single+6] = '0;
     word_data[Single+6][OCCUPANCY_CURRENT_LSB+:OCCUPANCY_CURRENT_W] = occupancy_q;
     word_data[Single+6][OCCUPANCY_HIGH_WATER_LSB+:OCCUPANCY_HIGH_WATER_W] = high_water_q;
+    word_data[Single+7] = '0;
+    word_data[Single+7][RUN_MERGES_COUNT_LSB+:RUN_MERGES_COUNT_W] = single_count_q[6];
   end
 
   // read decode

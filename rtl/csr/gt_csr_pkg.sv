@@ -9,7 +9,7 @@ package gt_csr_pkg;
   localparam int unsigned SHADOW_INDEX_W = $clog2(SHADOW_WORDS);
 
   // plain read-write registers held in gt_csr_ctrl
-  localparam int unsigned NUM_PLAIN = 17;
+  localparam int unsigned NUM_PLAIN = 18;
 
   typedef enum int unsigned {
     PLAIN_SCRATCH          = 0,
@@ -28,7 +28,8 @@ package gt_csr_pkg;
     PLAIN_FILTER_MAX_STAGE = 13,
     PLAIN_FILTER_PEDESTAL  = 14,
     PLAIN_FILTER_THR_LOSS  = 15,
-    PLAIN_SPY_CFG          = 16
+    PLAIN_SPY_CFG          = 16,
+    PLAIN_THROTTLE_HYST    = 17
   } gt_csr_plain_e;
 
   function automatic logic [ADDR_W-1:0] plain_addr(int unsigned index);
@@ -49,6 +50,7 @@ package gt_csr_pkg;
       PLAIN_FILTER_MAX_STAGE: return FILTER_MAX_STAGE_ADDR;
       PLAIN_FILTER_PEDESTAL:  return FILTER_PEDESTAL_ADDR;
       PLAIN_FILTER_THR_LOSS:  return FILTER_THR_LOSS_ADDR;
+      PLAIN_THROTTLE_HYST:    return THROTTLE_HYST_ADDR;
       default:                return SPY_CFG_ADDR;
     endcase
   endfunction
@@ -71,6 +73,7 @@ package gt_csr_pkg;
       PLAIN_FILTER_MAX_STAGE: return FILTER_MAX_STAGE_MASK;
       PLAIN_FILTER_PEDESTAL:  return FILTER_PEDESTAL_MASK;
       PLAIN_FILTER_THR_LOSS:  return FILTER_THR_LOSS_MASK;
+      PLAIN_THROTTLE_HYST:    return THROTTLE_HYST_MASK;
       default:                return SPY_CFG_MASK;
     endcase
   endfunction
@@ -93,6 +96,7 @@ package gt_csr_pkg;
       PLAIN_FILTER_MAX_STAGE: return FILTER_MAX_STAGE_RESET;
       PLAIN_FILTER_PEDESTAL:  return FILTER_PEDESTAL_RESET;
       PLAIN_FILTER_THR_LOSS:  return FILTER_THR_LOSS_RESET;
+      PLAIN_THROTTLE_HYST:    return THROTTLE_HYST_RESET;
       default:                return SPY_CFG_RESET;
     endcase
   endfunction

@@ -21,6 +21,8 @@ module gt_csr_status
     input  gt_hist_status_t                         bxa_csr_hist_status,
     input  logic            [   NUM_HALO_PORTS-1:0] srp_csr_halo_missing,
     input  logic                                    l1b_csr_ecc_double,
+    input  logic                                    l1b_csr_lost,
+    input  logic                                    l1b_csr_run_merge,
     input  logic            [          EVENT_W-1:0] l1b_csr_next_event,
     input  logic            [        NUM_LINKS-1:0] rin_csr_readout_error,
     // events raised inside the register block
@@ -31,7 +33,7 @@ module gt_csr_status
     output logic                                    irq_o
 );
 
-  localparam int unsigned IrqW = IRQ_STATUS_READOUT_ERROR_LSB + 1;
+  localparam int unsigned IrqW = IRQ_STATUS_RUN_MERGE_LSB + 1;
   localparam int unsigned PhasesPerWord = DATA_W / HIST_INDEX_W;
   localparam int unsigned PhaseWord = 13;
   localparam int unsigned NumReadWords = PhaseWord + HIST_PHASE_COUNT;
@@ -49,7 +51,8 @@ module gt_csr_status
   logic                                          ecc_double_q;
   logic                                          readout_error_q;
   logic                                          oos_entry_q;
-  logic                                          full_entry_q;
+  logic                                          lost_q;
+  logic                                          run_merge_q;
   logic         [          IrqW-1:0]             irq_event;
   logic         [          IrqW-1:0]             irq_status_q;
   logic         [               3:0]             oos_cause_q;
@@ -83,7 +86,8 @@ module gt_csr_status
       ecc_double_q      <= 1'b0;
       readout_error_q   <= 1'b0;
       oos_entry_q       <= 1'b0;
-      full_entry_q      <= 1'b0;
+      lost_q            <= 1'b0;
+      run_merge_q       <= 1'b0;
     end else begin
       throttle_q <= tcd_csr_throttle;
       hist_done_q <= bxa_csr_hist_status.done;
@@ -93,7 +97,8 @@ module gt_csr_status
       ecc_double_q <= l1b_csr_ecc_double;
       readout_error_q <= |rin_csr_readout_error;
       oos_entry_q <= tcd_csr_throttle == THROTTLE_OUT_OF_SYNC && throttle_q != THROTTLE_OUT_OF_SYNC;
-      full_entry_q <= tcd_csr_throttle == THROTTLE_FULL && throttle_q != THROTTLE_FULL;
+      lost_q <= l1b_csr_lost;
+      run_merge_q <= l1b_csr_run_merge;
     end
   end
 
@@ -101,7 +106,7 @@ module gt_csr_status
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_STATUS_OUT_OF_SYNC_LSB] = oos_entry_q;
-    irq_event[IRQ_STATUS_FULL_LSB] = full_entry_q;
+    irq_event[IRQ_STATUS_FULL_LSB] = lost_q;
     irq_event[IRQ_STATUS_LOCK_LOST_LSB] = |lock_lost_event_q;
     irq_event[IRQ_STATUS_ECC_DOUBLE_LSB] = ecc_double_q;
     irq_event[IRQ_STATUS_PARITY_LSB] = scrub_status_parity;
@@ -109,6 +114,7 @@ module gt_csr_status
     irq_event[IRQ_STATUS_SPY_DONE_LSB] = spy_status_done;
     irq_event[IRQ_STATUS_HALO_MISSING_LSB] = |halo_event_q;
     irq_event[IRQ_STATUS_READOUT_ERROR_LSB] = readout_error_q;
+    irq_event[IRQ_STATUS_RUN_MERGE_LSB] = run_merge_q;
   end
 
   // Sticky status bits. An event in the same cycle as a write of 1 to its

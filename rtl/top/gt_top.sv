@@ -147,6 +147,7 @@ module gt_top
   logic             [          SLOT_W:0]                  l1b_tcd_open_slots;
   logic             [  L1A_FIFO_PTR_W:0]                  l1b_tcd_fifo_count;
   logic                                                   l1b_tcd_lost;
+  logic                                                   l1b_tcd_runs_full;
   gt_l1b_events_t                                         l1b_csr_events;
   logic             [       EVENT_W-1:0]                  l1b_csr_next_event;
 
@@ -189,6 +190,7 @@ module gt_top
       .l1b_tcd_open_slots  (l1b_tcd_open_slots),
       .l1b_tcd_fifo_count  (l1b_tcd_fifo_count),
       .l1b_tcd_lost        (l1b_tcd_lost),
+      .l1b_tcd_runs_full   (l1b_tcd_runs_full),
       .evb_tcd_occupancy   (evb_occupancy),
       .tcd_timing          (tcd_timing),
       .tcd_throttle        (tcd_throttle),
@@ -380,6 +382,7 @@ module gt_top
       .l1b_tcd_open_slots  (l1b_tcd_open_slots),
       .l1b_tcd_fifo_count  (l1b_tcd_fifo_count),
       .l1b_tcd_lost        (l1b_tcd_lost),
+      .l1b_tcd_runs_full   (l1b_tcd_runs_full),
       .l1b_csr_events      (l1b_csr_events),
       .l1b_csr_next_event  (l1b_csr_next_event)
   );

@@ -28,7 +28,7 @@ module gt_csr_counters_chk
 endmodule
 
 bind gt_csr_counters gt_csr_counters_chk #(
-    .NUM_COUNTERS(3 * NUM_LINKS + 8 * NUM_LINKS + NUM_HALO_PORTS + 6)
+    .NUM_COUNTERS(3 * NUM_LINKS + 8 * NUM_LINKS + NUM_HALO_PORTS + 7)
 ) u_gt_csr_counters_chk (
     .clk  (clk),
     .rst_n(rst_n),

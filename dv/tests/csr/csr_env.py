@@ -106,7 +106,7 @@ TIMING = layout([("running", 1, 1), ("xing_start", 1, 1), ("phase", 3, 1), ("bun
                  ("resync", 1, 1), ("ecr", 1, 1)])
 TIMING_CFG = layout([("orbit_len", 13, 1), ("capture_phase", 3, 1), ("bx_offset", 12, 1)])
 THROTTLE_LEVEL = [("slots", 4, 1), ("l1a_fifo", 7, 1), ("block_beats", 11, 1)]
-THROTTLE_CFG = layout([("warn", 22, 1), ("busy", 22, 1)])
+THROTTLE_CFG = layout([("warn", 22, 1), ("busy", 22, 1), ("hyst", 22, 1)])
 BXA_CFG = layout([("delay", 4, NUM_LINKS), ("hist_auto_align", 1, 1), ("hist_orbits", 8, 1),
                   ("hist_window_start", 12, 1), ("hist_gap_len", 8, 1),
                   ("hist_near_empty", 8, 1), ("hist_occupancy_level", 14, 1)])
@@ -126,7 +126,7 @@ RL_EVENTS = layout([("crc", 1, 1), ("length", 1, 1), ("timeout", 1, 1), ("missin
                     ("header_mismatch", 1, 1), ("stray_word", 1, 1), ("derand_single", 1, 1),
                     ("derand_double", 1, 1)])
 L1B_EVENTS = layout([("ecc_single", 1, 1), ("ecc_double", 1, 1), ("stale", 1, 1),
-                     ("empty_event", 1, 1), ("lost_event", 1, 1)])
+                     ("empty_event", 1, 1), ("lost_event", 1, 1), ("run_merge", 1, 1)])
 HIST_STATUS = layout([("busy", 1, 1), ("done", 1, 1), ("applied", 1, 1), ("no_gap", 1, NUM_LINKS),
                       ("out_of_range", 1, NUM_LINKS), ("phase", 8, NUM_LINKS)])
 OOS_CAUSE = layout([("strobe_missing", 1, 1), ("strobe_phase", 1, 1), ("bc0_missing", 1, 1),

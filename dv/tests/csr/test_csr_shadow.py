@@ -73,7 +73,8 @@ def expected_ports(model):
                                 block_beats=f(name, "BLOCK_BEATS")))
 
     ports["csr_throttle_cfg"] = pack(THROTTLE_CFG, dict(warn=level("THROTTLE_WARN"),
-                                                        busy=level("THROTTLE_BUSY")))
+                                                        busy=level("THROTTLE_BUSY"),
+                                                        hyst=level("THROTTLE_HYST")))
     ports["csr_lrx_cfg"] = f("LRX_CFG", "UNLOCK_COUNT")
     delays = [(model.value("LINK_DELAY", link // 8) >> (4 * (link % 8))) & 0xF for link in range(32)]
     ports["csr_bxa_cfg"] = pack(BXA_CFG, dict(
@@ -116,7 +117,7 @@ CONFIG_REGISTERS = [r for r in ("ORBIT_LEN", "TIMING_CFG", "LRX_CFG", "LINK_DELA
                                 "HIST_GAP", "TPG_CFG", "TPG_FG_MIN", "TPG_TAP", "STRIP_MAP",
                                 "SEGMENT_A", "SEGMENT_B", "TET_OFFSET", "TET_MIN", "TET_MAX",
                                 "SRP_CFG", "SRP_THR", "L1B_LATENCY", "THROTTLE_WARN",
-                                "THROTTLE_BUSY", "ZS_CFG", "ZS_THR", "RIN_TIMEOUT", "FORCE_MASK",
+                                "THROTTLE_BUSY", "THROTTLE_HYST", "ZS_CFG", "ZS_THR", "RIN_TIMEOUT", "FORCE_MASK",
                                 "FILTER_CFG", "FILTER_MIN_STAGE", "FILTER_MAX_STAGE",
                                 "FILTER_PEDESTAL", "FILTER_THR_LOSS")]
 

@@ -17,7 +17,8 @@ RL_FIELDS = {"crc": ("RL_COUNT_A", "CRC"), "length": ("RL_COUNT_A", "LENGTH"),
              "derand_single": ("RL_COUNT_D", "DERAND_SINGLE"),
              "derand_double": ("RL_COUNT_D", "DERAND_DOUBLE")}
 SINGLE_FIELDS = {"ecc_single": "L1B_ECC_SINGLE", "ecc_double": "L1B_ECC_DOUBLE",
-                 "stale": "L1B_STALE", "empty_event": "EMPTY_COUNT", "lost_event": "LOST_COUNT"}
+                 "stale": "L1B_STALE", "empty_event": "EMPTY_COUNT", "lost_event": "LOST_COUNT",
+                 "run_merge": "RUN_MERGES"}
 
 
 def bit(places, name, index=0):
@@ -131,7 +132,7 @@ async def counters_saturate(dut):
     dut.lrx_csr_events.value = bit(TL_EVENTS, "bad_frame") << (3 * 30)
     dut.rin_csr_events.value = 0xFF << (8 * 9)
     dut.srp_csr_halo_missing.value = 1 << 2
-    dut.l1b_csr_events.value = (1 << 5) - 1
+    dut.l1b_csr_events.value = (1 << 6) - 1
     dut.evb_csr_reject.value = 1
     await env.cycles(held)
     for name in ("lrx_csr_events", "bxa_csr_mismatch", "rin_csr_events",
@@ -243,12 +244,12 @@ async def sticky_bits_and_interrupt(dut):
     await env.write(oos.addrs[0], oos.place("BC0_EARLY", 1))
     assert await env.read(oos.addrs[0]) == oos.place("STROBE_MISSING", 1)
 
-    # throttle entries raise OUT_OF_SYNC and FULL once each
+    # throttle entries raise OUT_OF_SYNC only, FULL comes from lost L1As
     for state in (THROTTLE_FULL, THROTTLE_FULL, THROTTLE_OUT_OF_SYNC, 0):
         await RisingEdge(dut.clk)
         dut.tcd_csr_throttle.value = state
         await env.cycles(3)
-    assert await irq_status() == irq.place("FULL", 1) | irq.place("OUT_OF_SYNC", 1)
+    assert await irq_status() == irq.place("OUT_OF_SYNC", 1)
     await env.write(irq.addrs[0], 0xFFFFFFFF)
     assert await irq_status() == 0
 
@@ -259,6 +260,8 @@ async def sticky_bits_and_interrupt(dut):
         ("HALO_MISSING", dut.srp_csr_halo_missing, 1 << 6),
         ("READOUT_ERROR", dut.rin_csr_events, bit(RL_EVENTS, "timeout") << (8 * 3)),
         ("HIST_DONE", dut.bxa_csr_hist_status, bit(HIST_STATUS, "done")),
+        ("FULL", dut.l1b_csr_events, bit(L1B_EVENTS, "lost_event")),
+        ("RUN_MERGE", dut.l1b_csr_events, bit(L1B_EVENTS, "run_merge")),
     ]
     for field, signal, value in sources:
         await env.pulse(signal, value)
@@ -268,7 +271,7 @@ async def sticky_bits_and_interrupt(dut):
         await env.write_reg("IRQ_MASK", irq.place(field, 1))
         await FallingEdge(dut.clk)
         assert int(dut.irq_o.value) == 1, field
-        await env.write_reg("IRQ_MASK", 0x1FF ^ irq.place(field, 1))
+        await env.write_reg("IRQ_MASK", 0x3FF ^ irq.place(field, 1))
         await FallingEdge(dut.clk)
         assert int(dut.irq_o.value) == 0, field
         await env.write(irq.addrs[0], irq.place(field, 1))
