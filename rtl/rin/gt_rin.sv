@@ -10,10 +10,6 @@ module gt_rin
     input  logic             [       LINK_WORD_W-1:0] rl_rin_data,
     input  logic                                      rl_rin_valid,
     input  logic             [CHANNELS_PER_TOWER-1:0] csr_rin_force_mask,
-    // verilator lint_off UNUSEDSIGNAL
-    // slots time out centrally, see l1b_rin_timeout
-    input  logic             [         TIMEOUT_W-1:0] csr_rin_timeout,
-    // verilator lint_on UNUSEDSIGNAL
     input  gt_inject_t                                csr_inject,
     output logic                                      rin_csr_inject_done,
     // slot control from the latency buffer

@@ -400,7 +400,6 @@ module gt_top
         .rl_rin_data         (rl_data_i[LINK_WORD_W*link+:LINK_WORD_W]),
         .rl_rin_valid        (rl_valid_i[link]),
         .csr_rin_force_mask  (csr_readout_cfg.force_mask[link]),
-        .csr_rin_timeout     (csr_readout_cfg.timeout),
         .csr_inject          (csr_inject),
         .rin_csr_inject_done (rin_csr_inject_done[link]),
         .l1b_rin_bcast       (l1b_rin_bcast),

@@ -80,7 +80,6 @@ class Bench:
                      "l1b_rin_timeout_slot", "evb_rin_release", "evb_rin_meta_slot",
                      "evb_rin_rd_req", "evb_rin_rd_slot", "evb_rin_rd_entry"):
             getattr(dut, name).value = 0
-        dut.csr_rin_timeout.value = 64
         Clock(dut.clk, 2, unit="ns").start()
         for _ in range(3):
             await RisingEdge(dut.clk)

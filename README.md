@@ -66,5 +66,4 @@ Every fragment of every top-level readout run is compared beat for beat with the
 
 - With an orbit length that is not a multiple of 16, halo ring entries of the last `N mod 16` bunches of an orbit are shared with bunches 0 onward, and when that remainder is below the halo deadline one crossing of each pair is counted missing and its edge towers are forced. This widens readout and never narrows it.
 - The Murphi output model checks slightly looser lost-L1A rules than the RTL follows (every L1A lost until resync after one loss, event-counter reset deferred after a loss). The differences are listed in doc/event_protocol.rst, and the output model has not been rerun with the RTL's rules.
-- The port `csr_rin_timeout` of the readout input is unused, because slot timeouts are generated centrally in the latency buffer.
 - Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
