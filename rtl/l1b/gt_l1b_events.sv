@@ -272,7 +272,10 @@ module gt_l1b_events
     l1b_evb_desc.renumbered = runs_events_renumbered;
   end
 
-  assign desc_pop = evb_l1b_desc_pop && l1b_evb_desc_valid;
+  // The output handler pops only a descriptor that is shown, which the
+  // checker asserts, so the pop is not gated by a valid that a resync of the
+  // same cycle would make late.
+  assign desc_pop = evb_l1b_desc_pop;
   assign fifo_pop = desc_pop && show_fifo;
   assign events_runs_consume = desc_pop;
   assign events_runs_consume_own = fifo_pop;

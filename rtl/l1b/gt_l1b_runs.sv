@@ -39,103 +39,138 @@ module gt_l1b_runs
   logic [RunCountW-1:0] run_count_next;
   logic open_next;
 
-  run_t [RUN_DEPTH-1:0] runs_taken;
-  logic [RunCountW-1:0] run_count_taken;
+  // terms of the state alone, ready early in the cycle
+  run_t [RUN_DEPTH:0] runs_ext;
+  logic [RUN_DEPTH:0] tail_at;
+  logic [RUN_DEPTH:0] free_at;
+  logic [RUN_DEPTH:0][RUN_COUNT_W-1:0] count_grown;
+  logic [RUN_COUNT_W-1:0] head_count_taken;
+  logic [RUN_COUNT_W-1:0] pair_count;
+  logic [RUN_COUNT_W-1:0] pair_count_taken;
+  logic [EVENT_W-1:0] head_first_own;
+  logic [EVENT_W-1:0] head_first_next;
+  logic [EVENT_W-1:0] head_first_taken;
+  logic head_single;
+  logic queue_at_depth;
+  run_t fresh_run;
+
+  // decisions on the commands of this cycle
+  logic head_leaves;
+  logic head_taken;
   logic open_taken;
   logic queue_full;
+  logic second_flushed;
   logic merge;
   logic join_tail;
-  run_t [RUN_DEPTH-1:0] runs_joined;
-  run_t [RUN_DEPTH-1:0] runs_started;
-  logic [RunCountW-1:0] run_count_started;
+  logic start;
+  logic [RUN_DEPTH-1:0] fresh_at;
 
-  // resync and fragments taken at the head
-  always_comb begin
-    runs_taken      = runs_q;
-    run_count_taken = run_count_q;
-    open_taken      = open_q && !events_runs_flush && !events_runs_close;
+  // one empty entry past the last, for the shift
+  assign runs_ext = {run_t'('0), runs_q};
 
-    if (events_runs_flush) begin
-      for (int run = 0; run < RUN_DEPTH; run++) begin
-        runs_taken[run].flushed = 1'b1;
-      end
-    end
-
-    // An L1A FIFO entry carries its own number, which also rebases a
-    // renumbered run.
-    if (events_runs_consume && (run_count_q != '0)) begin
-      if (runs_q[0].count == RUN_COUNT_W'(1)) begin
-        for (int run = 0; run < RUN_DEPTH - 1; run++) begin
-          runs_taken[run] = runs_taken[run+1];
-        end
-        runs_taken[RUN_DEPTH-1] = '0;
-        run_count_taken = run_count_q - 1'b1;
-        if (run_count_taken == '0) begin
-          open_taken = 1'b0;
-        end
-      end else begin
-        runs_taken[0].count = runs_q[0].count - 1'b1;
-        runs_taken[0].first = (events_runs_consume_own ? events_runs_consume_number
-                                                       : runs_q[0].first) + 1'b1;
-      end
-    end
+  for (genvar index = 0; index <= RUN_DEPTH; index++) begin : g_position
+    assign tail_at[index] = RunCountW'(index + 1) == run_count_q;
+    assign free_at[index] = RunCountW'(index) == run_count_q;
+    assign count_grown[index] = runs_ext[index].count + 1'b1;
   end
+
+  // An L1A FIFO entry carries its own number, which also rebases a
+  // renumbered run.
+  assign head_single = runs_q[0].count == RUN_COUNT_W'(1);
+  assign head_count_taken = runs_q[0].count - 1'b1;
+  assign pair_count = runs_q[0].count + runs_q[1].count;
+  assign pair_count_taken = pair_count - 1'b1;
+  assign head_first_own = events_runs_consume_number + 1'b1;
+  assign head_first_next = runs_q[0].first + 1'b1;
+
+  // whether the entry is the own one follows a resync of this cycle, so both
+  // sums are formed first
+  assign head_first_taken = events_runs_consume_own ? head_first_own : head_first_next;
+  assign queue_at_depth = run_count_q == RunCountW'(RUN_DEPTH);
+
+  always_comb begin
+    fresh_run = '{
+        flushed: 1'b0,
+        renumbered: 1'b0,
+        first: events_runs_event_number,
+        count: RUN_COUNT_W'(1)
+    };
+  end
+
+  // resync, ECR and the fragment taken at the head come first
+  assign head_taken = events_runs_consume && (run_count_q != '0);
+  assign head_leaves = head_taken && head_single;
+  assign open_taken = open_q && !events_runs_flush && !events_runs_close
+      && !(head_leaves && (run_count_q == RunCountW'(1)));
 
   // A new L1A joins the open run or starts one. With the queue full, the two
   // oldest runs merge if both are flushed, or else the L1A joins the newest
-  // run. Either way the merged run no longer carries exact numbers.
-  assign queue_full = !open_taken && (run_count_taken == RunCountW'(RUN_DEPTH));
-  assign merge = queue_full && runs_taken[1].flushed;
-  assign join_tail = open_taken || (queue_full && !runs_taken[1].flushed);
+  // run. Either way the merged run no longer carries exact numbers. A merge
+  // needs the queue still full after the head is taken, so it never shifts.
+  assign queue_full = !open_taken && queue_at_depth && !head_leaves;
+  assign second_flushed = runs_q[1].flushed || events_runs_flush;
+  assign merge = events_runs_append && queue_full && second_flushed;
+  assign join_tail = events_runs_append && (open_taken || (queue_full && !second_flushed));
+  assign start = events_runs_append && !join_tail && !merge;
 
+  // Every entry is picked from early terms by the late decisions, so the
+  // commands of the cycle only steer multiplexers.
   always_comb begin
-    runs_joined = runs_taken;
     for (int run = 0; run < RUN_DEPTH; run++) begin
-      if (RunCountW'(run + 1) == run_count_taken) begin
-        runs_joined[run].count = runs_taken[run].count + 1'b1;
-        runs_joined[run].renumbered = runs_taken[run].renumbered || queue_full;
+      if (merge) begin
+        fresh_at[run] = run == RUN_DEPTH - 1;
+      end else if (head_leaves) begin
+        fresh_at[run] = start && free_at[run+1];
+      end else begin
+        fresh_at[run] = start && free_at[run];
       end
     end
   end
 
   always_comb begin
-    runs_started = runs_taken;
-    run_count_started = run_count_taken;
+    for (int run = 0; run < RUN_DEPTH; run++) begin
+      if (merge || head_leaves) begin
+        runs_next[run] = runs_ext[run+1];
+        if (join_tail && tail_at[run+1]) begin
+          runs_next[run].count = count_grown[run+1];
+        end
+      end else begin
+        runs_next[run] = runs_q[run];
+        if (join_tail && tail_at[run]) begin
+          runs_next[run].count = count_grown[run];
+          runs_next[run].renumbered = runs_q[run].renumbered || queue_full;
+        end
+      end
+      if (events_runs_flush) begin
+        runs_next[run].flushed = 1'b1;
+      end
+      if (fresh_at[run]) begin
+        runs_next[run] = fresh_run;
+      end
+    end
+
+    // head of the queue, taken from without leaving
     if (merge) begin
-      runs_started[0].count = runs_taken[0].count + runs_taken[1].count;
-      runs_started[0].renumbered = 1'b1;
-      for (int run = 1; run < RUN_DEPTH - 1; run++) begin
-        runs_started[run] = runs_taken[run+1];
-      end
-      runs_started[RUN_DEPTH-1] = '0;
-      run_count_started = run_count_taken - 1'b1;
+      runs_next[0].flushed = 1'b1;
+      runs_next[0].renumbered = 1'b1;
+      runs_next[0].first = head_taken ? head_first_taken : runs_q[0].first;
+      runs_next[0].count = head_taken ? pair_count_taken : pair_count;
+    end else if (head_taken && !head_single) begin
+      runs_next[0].first = head_first_taken;
+      runs_next[0].count = (join_tail && tail_at[0]) ? runs_q[0].count : head_count_taken;
     end
-    for (int run = 0; run < RUN_DEPTH; run++) begin
-      if (RunCountW'(run) == run_count_started) begin
-        runs_started[run] = '{
-            flushed: 1'b0,
-            renumbered: 1'b0,
-            first: events_runs_event_number,
-            count: RUN_COUNT_W'(1)
-        };
-      end
-    end
-    run_count_started = run_count_started + 1'b1;
   end
 
   always_comb begin
-    runs_next      = runs_taken;
-    run_count_next = run_count_taken;
-    open_next      = open_taken;
-    if (events_runs_append && join_tail) begin
-      runs_next = runs_joined;
-      open_next = 1'b1;
-    end else if (events_runs_append) begin
-      runs_next      = runs_started;
-      run_count_next = run_count_started;
-      open_next      = 1'b1;
+    run_count_next = run_count_q;
+    if (head_leaves && !start) begin
+      run_count_next = run_count_q - 1'b1;
+    end else if (start && !head_leaves) begin
+      run_count_next = run_count_q + 1'b1;
     end
   end
+
+  assign open_next = events_runs_append || open_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +191,6 @@ module gt_l1b_runs
   assign runs_events_first = runs_q[0].first;
 
   assign runs_events_merge = events_runs_append && queue_full;
-  assign runs_tcd_full = run_count_q == RunCountW'(RUN_DEPTH);
+  assign runs_tcd_full = queue_at_depth;
 
 endmodule

@@ -38,8 +38,9 @@ module gt_l1b_slots
   logic bcast_phase;
   logic bcast_fire;
   logic [SLOT_W-1:0] timeout_slot;
-  logic [XING_W-1:0] timeout_elapsed;
+  logic [XING_W-1:0] xing_upcoming;
   logic [TIMEOUT_W-1:0] timeout_limit;
+  logic [NUM_SLOTS-1:0] timeout_due_q;
   logic timeout_fire;
 
   logic unused_inputs;
@@ -47,7 +48,6 @@ module gt_l1b_slots
   logic [SLOT_W:0] open_after_flush;
 
   assign unused_inputs = ^{
-    tcd_timing.running,
     tcd_timing.xing_start,
     tcd_timing.orbit,
     tcd_timing.bc0,
@@ -78,13 +78,25 @@ module gt_l1b_slots
       && flags_ready_q[bcast_slot] && bcast_phase
       && (table_q[bcast_slot].xing != tcd_timing.xing);
 
-  // time-out of broadcast slots, oldest first
+  // Time-out of broadcast slots, oldest first. Each slot's elapsed time is
+  // compared a cycle ahead against the crossing count of the next cycle, which
+  // steps after phase 0, so only a one-bit select remains in the cycle.
   assign timeout_slot = head_q + timed_count_q[SLOT_W-1:0];
-  assign timeout_elapsed = tcd_timing.xing - table_q[timeout_slot].xing;
+  assign xing_upcoming = tcd_timing.xing + XING_W'(tcd_timing.running && (tcd_timing.phase == '0));
   assign timeout_limit = (csr_readout_cfg.timeout == '0) ? TIMEOUT_W'(1) : csr_readout_cfg.timeout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_due_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        timeout_due_q[slot] <= XING_W'(xing_upcoming - table_q[slot].xing) >= XING_W'(timeout_limit);
+      end
+    end
+  end
+
   assign timeout_fire = !events_slots_flush && (timed_count_q < bcast_count_q)
-      && (timeout_elapsed >= XING_W'(timeout_limit))
-      && !(release_slot && (timed_count_q == '0));
+      && timeout_due_q[timeout_slot] && !(release_slot && (timed_count_q == '0));
 
   // ring pointers
   always_ff @(posedge clk or negedge rst_n) begin
