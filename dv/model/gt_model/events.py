@@ -7,7 +7,8 @@ from .fragments import (
     RECORD_STATUS, REJECTED, TYPE_NAMES, TriggerRecord, data_block, decide, describe, flag_block,
     fragment, structure_errors, truncated,
 )
-from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, ReadoutLink, Slot
+from .halo import selective_flags
+from .readout import FLAG_FORCED, NUM_LINKS, ReadoutLink, Slot
 from .timing import CYCLES_PER_XING, ECR, L1A, RESYNC
 
 NUM_TOWERS = 32
@@ -26,26 +27,15 @@ RESET_QUIET = 2
 
 def srp_flags(classes, tower_error):
     """Selective-readout flags of the tile with every halo port disabled."""
-    flags = []
-    for tower in range(NUM_TOWERS):
-        row, col = divmod(tower, 8)
-        around = [8 * r + c for r in range(row - 1, row + 2) for c in range(col - 1, col + 2)
-                  if 0 <= r < 4 and 0 <= c < 8]
-        if any(tower_error[t] for t in around):
-            flags.append(FLAG_FORCED)
-        elif any(classes[t] == 2 for t in around):
-            flags.append(FLAG_HIGH_NB)
-        elif classes[tower] == 1:
-            flags.append(FLAG_MEDIUM)
-        else:
-            flags.append(FLAG_LOW)
-    return flags
+    return selective_flags(classes, tower_error)
 
 
-def record_of(frame):
-    """The latency-buffer record of one expected trigger frame."""
+def record_of(frame, halo=None):
+    """The latency-buffer record of one expected trigger frame, with the halo found at its lookup."""
     out = frame.frame
     errors = [int(bool(e)) for e in out.tower_error]
+    on_time = halo.on_time if halo is not None else None
+    missing = halo.missing_ports if halo is not None else ()
     return TriggerRecord(
         cet=list(out.cet),
         fine_grain=[int(bool(f)) for f in out.fine_grain],
@@ -57,8 +47,9 @@ def record_of(frame):
         in_window=int(out.in_window),
         bunch=frame.bunch,
         bc0_tag=int(frame.bc0_tag),
-        flags=srp_flags(frame.classes, errors),
+        flags=selective_flags(frame.classes, errors, on_time, missing),
         classes=list(frame.classes),
+        halo_missing=halo.missing if halo is not None else 0,
     )
 
 
@@ -136,8 +127,9 @@ class ReadoutModel:
     """
 
     def __init__(self, crossings, frames, registers, link_words, resets=(), observed=(), throttle=(),
-                 status_overrides=None, ded=None, end=None, stale_overrides=None):
+                 status_overrides=None, ded=None, end=None, stale_overrides=None, halos=None):
         self.crossings = crossings
+        self.halos = halos or {}
         self.buffer = LatencyBuffer(frames)
         self.registers = registers
         self.link_words = link_words
@@ -348,7 +340,7 @@ class ReadoutModel:
             self.counters.l1b_stale += 2
             event.notes.append(f"record of crossing {tag} stale")
         else:
-            record = record_of(frame)
+            record = record_of(frame, self.halos.get(frame.capture))
         stale = self.stale_overrides.get(event.ordinal, 0) & ~status
         for bit in (PRIM_BAD, FLAG_BAD):
             if stale & bit:

@@ -11,6 +11,7 @@ from gt_model.fragments import (
     PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, fragment, structure_errors, truncated,
     words_of, LinkResult,
 )
+from gt_model.halo import HaloInputs, HaloWord, selective_flags
 from gt_model.frames import OutputFrame
 from gt_model.readout import (
     FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, packet, suppress,
@@ -260,3 +261,57 @@ async def events_and_overflow(dut):
     assert srp_flags([0] * 32, [0] * 31 + [1])[22:24] == [FLAG_FORCED, FLAG_FORCED]
     buffer = LatencyBuffer(frames)
     assert buffer.read(5, 2000, 0).xing == 5 and buffer.read(5, 2000, 1500) is None
+
+
+def halo_frames(count, orbit_length, first_bunch=0, start=1000):
+    return [SimpleNamespace(capture=start + 8 * i, xing=i, bunch=(first_bunch + i) % orbit_length)
+            for i in range(count)]
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def halo_lookup_rules(dut):
+    """In-port ring and lookups: deadline edges, wrong stamps, a silent port, a disabled port, the
+    orbit wrap, the counters and the flags that a halo gives."""
+    offset, deadline = 18, 4
+    frames = halo_frames(300, 100, first_bunch=40)
+    out = {f.xing: f.capture + offset for f in frames}
+    lookup = {x: c + 8 * deadline for x, c in out.items()}
+    words = []
+    for frame in frames:
+        for port in range(8):
+            if port == 1 and frame.xing == 20:
+                words.append(HaloWord(lookup[20], 1, frame.bunch, 1))          # at the lookup cycle
+            elif port == 2 and frame.xing == 21:
+                words.append(HaloWord(lookup[21] - 1, 2, frame.bunch, 0xF))    # the cycle before it
+            elif port == 3 and frame.xing == 22:
+                words.append(HaloWord(out[22] + 2, 3, frame.bunch + 16, 1))    # another crossing's stamp
+            elif port == 4 and 100 <= frame.xing < 140:
+                continue                                                        # silent for 40 crossings
+            elif port == 5 and frame.xing == 30:
+                words.append(HaloWord(lookup[30] + 9, 5, frame.bunch, 1))      # late on a disabled port
+            else:
+                words.append(HaloWord(out[frame.xing] + 1 + port % 5, port, frame.bunch, frame.xing & 1))
+    enable = 0xFF & ~(1 << 5)
+    writes = [(lookup[200] + 3, "counter_clear", 0), (lookup[200] + 3, "missing_clear", 0xFF)]
+    halo = HaloInputs(frames, words, offset, lambda cycle: (deadline, enable), writes=writes).run()
+    results = {r.xing: r for r in halo.lookups}
+    assert results[20].missing == 1 << 1 and results[21].on_time["e"] == 0xF
+    assert results[22].missing == 1 << 3, "a word stamped 16 bunches ahead is not on time"
+    assert [x for x in range(100, 141) if results[x].missing] == list(range(100, 140))
+    assert not results[30].missing and "sw" not in results[30].on_time
+    # bunches 96 to 99 and 0 to 3 of every wrap, 60 and 160 crossings in, are all on time
+    assert not any(results[x].missing for x in list(range(55, 65)) + list(range(155, 165)))
+    assert halo.count(4, lookup[199] + 1) == 40 and halo.count(1, lookup[199] + 1) == 1
+    assert halo.count(4, lookup[250]) == 0 and halo.sticky(lookup[250]) == 0
+    assert halo.sticky(lookup[199] + 1) == 0b11010 and halo.irq(lookup[250])
+
+    # flags: a missing north halo forces row 0, a missing corner its tower, an on-time bit raises
+    # the three towers next to it
+    classes = [0] * 32
+    assert selective_flags(classes, [0] * 32, missing=["n"])[:9] == [FLAG_FORCED] * 8 + [FLAG_LOW]
+    assert selective_flags(classes, [0] * 32, missing=["ne"]) == [FLAG_LOW] * 7 + [FLAG_FORCED] + [FLAG_LOW] * 24
+    flags = selective_flags(classes, [0] * 32, on_time={"s": 1 << 3})
+    assert [t for t in range(32) if flags[t] == FLAG_HIGH_NB] == [26, 27, 28]
+    flags = selective_flags([1] + [0] * 31, [0] * 32, on_time={"w": 1 << 2}, missing=["sw"])
+    assert flags[0] == FLAG_MEDIUM and flags[8] == flags[16] == FLAG_HIGH_NB and flags[24] == FLAG_FORCED
+
