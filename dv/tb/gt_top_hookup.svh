@@ -20,7 +20,11 @@
   logic m_axis_tvalid;
   logic [2:0] throttle;
 
-  // halo ports, inputs idle
+  // halo ports, driven by the neighbour tiles
+  logic halo_load = 1'b0;
+  logic [NUM_HALO_PORTS-1:0] halo_in_valid;
+  logic [NUM_HALO_PORTS-1:0][BUNCH_W-1:0] halo_in_stamp;
+  logic [NUM_HALO_PORTS-1:0][HALO_EDGE_MAX-1:0] halo_in_edge;
   logic [NUM_HALO_PORTS-1:0] halo_out_valid;
   logic [NUM_HALO_PORTS-1:0][BUNCH_W-1:0] halo_out_stamp;
   wire [NUM_HALO_PORTS-1:0][HALO_EDGE_MAX-1:0] halo_out_edge;
@@ -40,30 +44,30 @@
       .rl_valid_i         (rl_valid),
       .fc_cmd_i           (fc_cmd),
       .fc_strobe_i        (fc_strobe),
-      .halo_n_in_valid_i  (1'b0),
-      .halo_n_in_stamp_i  ('0),
-      .halo_n_in_edge_i   ('0),
-      .halo_ne_in_valid_i (1'b0),
-      .halo_ne_in_stamp_i ('0),
-      .halo_ne_in_edge_i  ('0),
-      .halo_e_in_valid_i  (1'b0),
-      .halo_e_in_stamp_i  ('0),
-      .halo_e_in_edge_i   ('0),
-      .halo_se_in_valid_i (1'b0),
-      .halo_se_in_stamp_i ('0),
-      .halo_se_in_edge_i  ('0),
-      .halo_s_in_valid_i  (1'b0),
-      .halo_s_in_stamp_i  ('0),
-      .halo_s_in_edge_i   ('0),
-      .halo_sw_in_valid_i (1'b0),
-      .halo_sw_in_stamp_i ('0),
-      .halo_sw_in_edge_i  ('0),
-      .halo_w_in_valid_i  (1'b0),
-      .halo_w_in_stamp_i  ('0),
-      .halo_w_in_edge_i   ('0),
-      .halo_nw_in_valid_i (1'b0),
-      .halo_nw_in_stamp_i ('0),
-      .halo_nw_in_edge_i  ('0),
+      .halo_n_in_valid_i  (halo_in_valid[HALO_N]),
+      .halo_n_in_stamp_i  (halo_in_stamp[HALO_N]),
+      .halo_n_in_edge_i   (halo_in_edge[HALO_N]),
+      .halo_ne_in_valid_i (halo_in_valid[HALO_NE]),
+      .halo_ne_in_stamp_i (halo_in_stamp[HALO_NE]),
+      .halo_ne_in_edge_i  (halo_in_edge[HALO_NE][0]),
+      .halo_e_in_valid_i  (halo_in_valid[HALO_E]),
+      .halo_e_in_stamp_i  (halo_in_stamp[HALO_E]),
+      .halo_e_in_edge_i   (halo_in_edge[HALO_E][HALO_EDGE_EW-1:0]),
+      .halo_se_in_valid_i (halo_in_valid[HALO_SE]),
+      .halo_se_in_stamp_i (halo_in_stamp[HALO_SE]),
+      .halo_se_in_edge_i  (halo_in_edge[HALO_SE][0]),
+      .halo_s_in_valid_i  (halo_in_valid[HALO_S]),
+      .halo_s_in_stamp_i  (halo_in_stamp[HALO_S]),
+      .halo_s_in_edge_i   (halo_in_edge[HALO_S]),
+      .halo_sw_in_valid_i (halo_in_valid[HALO_SW]),
+      .halo_sw_in_stamp_i (halo_in_stamp[HALO_SW]),
+      .halo_sw_in_edge_i  (halo_in_edge[HALO_SW][0]),
+      .halo_w_in_valid_i  (halo_in_valid[HALO_W]),
+      .halo_w_in_stamp_i  (halo_in_stamp[HALO_W]),
+      .halo_w_in_edge_i   (halo_in_edge[HALO_W][HALO_EDGE_EW-1:0]),
+      .halo_nw_in_valid_i (halo_in_valid[HALO_NW]),
+      .halo_nw_in_stamp_i (halo_in_stamp[HALO_NW]),
+      .halo_nw_in_edge_i  (halo_in_edge[HALO_NW][0]),
       .halo_n_out_valid_o (halo_out_valid[HALO_N]),
       .halo_n_out_stamp_o (halo_out_stamp[HALO_N]),
       .halo_n_out_edge_o  (halo_out_edge[HALO_N]),
@@ -107,4 +111,19 @@
       .pready             (pready),
       .pslverr            (pslverr),
       .irq_o              (irq)
+  );
+
+  gt_halo_model #(
+      .PATH(PATH)
+  ) u_neighbours (
+      .clk      (clk),
+      .load     (halo_load),
+      .flush    (log_flush),
+      .cycle    (cycle),
+      .out_valid(halo_out_valid),
+      .out_stamp(halo_out_stamp),
+      .out_edge (halo_out_edge),
+      .in_valid (halo_in_valid),
+      .in_stamp (halo_in_stamp),
+      .in_edge  (halo_in_edge)
   );

@@ -5,6 +5,7 @@ from cocotb.triggers import FallingEdge
 
 from gt_model.fragments import split_fragments
 from gt_model.regs import REGS
+from halo_bench import write_script
 from top_env import TopEnv
 
 STIM_DIR = Path("stim")
@@ -61,10 +62,17 @@ class ReadoutEnv(TopEnv):
         signal.value = int(signal.value) & ~(1 << bank)
 
     async def stop_stimulus(self):
-        """Silence the timing receiver and every link player left running by an earlier test."""
+        """Silence the timing receiver, the neighbour tiles and every link player left running by an
+        earlier test."""
         (STIM_DIR / "timing.hex").write_text("")
         await self._pulse("stim_load")
         await self._pulse("stim_restart")
+        await self.load_halo(None)
+
+    async def load_halo(self, script):
+        """Answer the tile's out words from the next one on, or send nothing without a script."""
+        write_script(STIM_DIR, script)
+        await self._pulse("halo_load")
 
     async def restart_players(self):
         await self._pulse("stim_restart")

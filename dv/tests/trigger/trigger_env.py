@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge
 from gt_model.frames import unpack_output_frame
 from gt_model.regs import REGS
 from gt_model.trigger import HALO_PORTS, Stimulus, TriggerModel
+from halo_bench import write_script
 from top_env import TopEnv
 
 NUM_LINKS = 32
@@ -71,6 +72,14 @@ class TriggerEnv(TopEnv):
         self.dut.stim_load.value = 1
         await FallingEdge(self.clk)
         self.dut.stim_load.value = 0
+
+    async def load_halo(self, script):
+        """Answer the tile's out words from the next one on, or send nothing without a script."""
+        write_script(STIM_DIR, script)
+        await FallingEdge(self.clk)
+        self.dut.halo_load.value = 1
+        await FallingEdge(self.clk)
+        self.dut.halo_load.value = 0
 
     def stimulus(self, end):
         return Stimulus(self.start, end, resets=self.resets, apb=self.apb_log)
