@@ -6,11 +6,14 @@ import cocotb
 
 from gt_model.config import trigger_writes
 from gt_model.events import ReadoutModel
+from gt_model.halo import HaloInputs, out_offset, score_out_words
 from gt_model.regs import REGS
 from gt_model.settings import RegisterTimeline
 from gt_model.timing import BC0, CYCLES_PER_XING
 from gt_model.trigger import TriggerModel
 from plan import WINDOW, Plan, rl_lines, tl_lines, trigger_config
+from halo_bench import read_log, register_writes, write_lookups
+from invariant import check_minimal_readout
 from readout_env import ReadoutEnv
 
 NUM_LINKS = 32
@@ -41,6 +44,8 @@ class Setup:
     busy: dict = None
     srp_low: int = 200
     srp_high: int = 800
+    halo_deadline: int = 2
+    halo_enable: int = 0
 
 
 async def configure(env, setup):
@@ -61,6 +66,8 @@ async def configure(env, setup):
         await env.write_reg("THROTTLE_WARN", **setup.warn)
     if setup.busy:
         await env.write_reg("THROTTLE_BUSY", **setup.busy)
+    if (setup.halo_deadline, setup.halo_enable) != (2, 0):
+        await env.write_reg("SRP_CFG", HALO_DEADLINE=setup.halo_deadline, HALO_ENABLE=setup.halo_enable)
 
 
 class Run:
@@ -78,6 +85,10 @@ class Run:
         self.stale_overrides = {}
         self.ded = set()
         self.log = env.log
+        self.halo = None
+        self.halo_inputs = None
+        self.halo_failures = []
+        self.invariant = None
 
     async def begin(self):
         self.since = self.env.resets[-1][0]
@@ -102,6 +113,7 @@ class Run:
         self.stimulus = plan.trigger_stimulus(self.resets(), [], self.since)
         self.windows = (plan.end + CYCLES_PER_XING * (plan.tail + 400) - plan.first) // WINDOW + 1
         await env.restart_players()
+        await env.load_halo(self.halo)
         await env.load_timing(plan.strobes())
         for bank in range(2):
             await self._load(bank)
@@ -147,8 +159,39 @@ class Run:
         self.fragments, self.partial = env.fragments(self.since)
         self.drain = drain
         self.throttle_log = env.throttle()
+        self.halo_words = read_log()
+        if self.halo is not None:
+            self._halo_inputs()
         self.model_time = time.time() - started
         return self.score()
+
+    def _halo_inputs(self):
+        """Halo lookups of every crossing from the words that the neighbour model sent."""
+        out_words, sent, unknown = self.halo_words
+        out_words = [w for w in out_words if w[0] > self.since]
+        sent = [w for w in sent if w.cycle > self.since]
+        frames = [f for f in self.trigger.frames if f.capture >= self.plan.first]
+        last = self.plan.end + self.drain - 64 * CYCLES_PER_XING
+        offset, failures = out_offset(frames, out_words, last=last)
+        failures += [text for cycle, text in unknown if cycle is None or cycle > self.since]
+        if offset is not None:
+            failures += score_out_words(frames, out_words, offset, last=last)
+        entries = sorted({w.entry for w in sent})
+        if entries and entries[-1] >= len(self.halo.lines):
+            failures.append(f"neighbour answered tile word {entries[-1]}, the script has {len(self.halo.lines)}")
+        self.halo_failures = failures
+        if offset is None:
+            return
+
+        def srp_cfg(cycle):
+            return (self.registers.field("SRP_CFG", "HALO_DEADLINE", cycle),
+                    self.registers.field("SRP_CFG", "HALO_ENABLE", cycle))
+
+        writes = register_writes(self.accesses())
+        self.halo_offset = offset
+        self.halo_inputs = HaloInputs(frames, sent, offset, srp_cfg, self.resets(), writes,
+                                       end=self.stimulus.end).run()
+        write_lookups(self.halo_inputs)
 
     def score(self):
         started = time.time()
@@ -164,10 +207,15 @@ class Run:
             ded=self.ded,
             stale_overrides=self.stale_overrides,
             end=self.plan.end + self.drain,
+            halos=self.halo_inputs.by_capture if self.halo_inputs is not None else None,
         ).run()
         self.failures = self.model.compare()
         if self.partial:
             self.failures.append(f"{self.partial} beats after the last tlast")
+        self.failures += [f"halo: {text}" for text in self.halo_failures]
+        self.invariant = check_minimal_readout(self)
+        self.failures += self.invariant.failures
+        self.log.info("readout invariant: %s", self.invariant.summary())
         self.log.info("models took %.1f s for %d L1As, %d fragments seen, %d compared",
                       self.model_time + time.time() - started, len(self.model.events), len(self.fragments),
                       self.model.checked)

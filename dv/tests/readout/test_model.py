@@ -8,17 +8,19 @@ from gt_model.crc import crc16_bitwise
 from gt_model.events import LatencyBuffer, ReadoutModel, srp_flags
 from gt_model.fragments import (
     CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, EMPTY, FLAG_BAD, FLUSHED, Fragment, LOST, NORMAL,
-    PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, fragment, structure_errors, truncated,
-    words_of, LinkResult,
+    PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, flag_block, fragment, structure_errors,
+    truncated, words_of, LinkResult,
 )
-from gt_model.halo import HaloInputs, HaloWord, selective_flags
 from gt_model.frames import OutputFrame
+from gt_model.halo import PORTS as HALO_PORT_NAMES, HaloInputs, HaloWord, selective_flags
 from gt_model.readout import (
     FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, packet, suppress,
 )
+from gt_model.regs import REGS
 from gt_model.settings import RegisterTimeline
 from gt_model.timing import BC0, L1A, RESYNC, ECR, Crossing
 from gt_model.trigger import ApbAccess
+from invariant import check_minimal_readout
 
 QUIET = [[100] * 6 for _ in range(25)]
 
@@ -315,3 +317,65 @@ async def halo_lookup_rules(dut):
     flags = selective_flags([1] + [0] * 31, [0] * 32, on_time={"w": 1 << 2}, missing=["sw"])
     assert flags[0] == FLAG_MEDIUM and flags[8] == flags[16] == FLAG_HIGH_NB and flags[24] == FLAG_FORCED
 
+
+class InvariantRun:
+    """The parts of a run that the readout invariant check reads, for one L1A."""
+
+    def __init__(self, kept, flags, classes, halo=(), enable=0xFF, gap=None):
+        self.since = 0
+        self.l1a = Crossing(400, 50, 9, 3, L1A)
+        latency = 20
+        writes = [ApbAccess(1, True, REGS.address("ZS_CFG"), REGS["ZS_CFG"].encode(MODE=2)),
+                  ApbAccess(2, True, REGS.address("ZS_THR"), REGS["ZS_THR"].encode(NORMAL=140, MINIMAL=110)),
+                  ApbAccess(3, True, REGS.address("L1B_LATENCY"), latency),
+                  ApbAccess(4, True, REGS.address("SRP_CFG"), REGS["SRP_CFG"].encode(HALO_DEADLINE=2,
+                                                                                       HALO_ENABLE=enable))]
+        self.registers = RegisterTimeline(writes, [8], [])
+        samples = {link: [[100] * 6 for _ in range(25)] for link in range(32)}
+        for link, channel in (gap or {}).items():
+            samples[link][channel] = [100, 110, 125, 118, 108, 104]
+        link_words = [dict() for _ in range(32)]
+        for link in range(32):
+            for offset, word in enumerate(packet(7, self.l1a.bunch, samples[link])):
+                link_words[link][430 + offset] = word
+        self.plan = SimpleNamespace(crossing_list=[self.l1a], link_words=lambda: link_words)
+        reference = self.l1a.start - 8 * latency + 20
+        record_bunch = 88
+        self.halo_words = ([(reference, "1" * 8, {p: (record_bunch, 0) for p in HALO_PORT_NAMES})],
+                           [SimpleNamespace(cycle=reference + 3, port=port, edge=bits, reference=reference)
+                            for port, bits in halo], [])
+        results = [LinkResult(CLOSE_OK, flags[t], sorted(kept.get(t, ())),
+                              {c: samples[t][c] for c in kept.get(t, ())}) for t in range(32)]
+        record = TriggerRecord(flags=flags, classes=classes, bunch=record_bunch)
+        body = record.trigger_block() + flag_block(record, decide(results, 0, 0, 0, 1 << 27, 0))
+        for builder in range(4):
+            body += data_block(builder, results[8 * builder:8 * builder + 8])
+        beats = fragment(7, NORMAL, self.l1a.bunch, self.l1a.orbit, 0, body)
+        self.fragments = [Fragment(beats, first_valid=700, first_taken=700, last_taken=700 + len(beats))]
+
+    def resets(self):
+        return []
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def invariant_catches_suppression(dut):
+    """The readout invariant check passes a fragment that keeps every protected channel and fails one
+    that drops a channel above the minimal threshold from a medium tower, a high 3 x 3 or a halo edge."""
+    low = [FLAG_LOW] * 32
+    medium = [0] * 10 + [1] + [0] * 21
+    flags = low[:10] + [FLAG_MEDIUM] + low[11:]
+    assert not check_minimal_readout(InvariantRun({10: [5]}, flags, medium, gap={10: 5})).failures
+    result = check_minimal_readout(InvariantRun({}, flags, medium, gap={10: 5}))
+    assert len(result.failures) == 1 and "tower 10 (medium" in result.failures[0], result.failures
+
+    high = [0] * 12 + [2] + [0] * 19
+    result = check_minimal_readout(InvariantRun({}, low, high, gap={21: 7}))
+    assert len(result.failures) == 1 and "3 x 3 of tower 12" in result.failures[0], result.failures
+
+    # an edge tower whose neighbour sent a set bit, read as if the halo had been ignored
+    halo = [(HALO_PORT_NAMES.index("s"), 1 << 2)]
+    result = check_minimal_readout(InvariantRun({}, low, [0] * 32, halo=halo, gap={26: 3}))
+    assert len(result.failures) == 1 and "halo s bit 2" in result.failures[0], result.failures
+    assert result.halo_towers == 3
+    disabled = InvariantRun({}, low, [0] * 32, halo=halo, enable=0x7F & ~(1 << 4), gap={26: 3})
+    assert not check_minimal_readout(disabled).failures, "a disabled port protects nothing"
