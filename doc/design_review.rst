@@ -25,7 +25,7 @@ First review
    * - A CRC error on a shower tower's trigger link zeroes its strips, so its 3 x 3 is read at the normal threshold.
      - high
      - Link error, unlock and mismatch flags travel with the strips, and a tower in error forces its 3 x 3 and sets its halo out bit.
-     - ``trigger_lock`` (bad frame marks the tower), ``srp_smoke`` (every tower next to an error is FORCED)
+     - ``trigger_lock`` (bad frame marks the tower), ``srp_smoke`` (every tower next to an error is FORCED), ``trigger_halo`` (bad frames on edge links set their out bits)
    * - After reset, or after the flag deadline is lowered, an L1A reads a row never written or 1,024 crossings old.
      - high
      - Each part carries a crossing stamp and a valid bit, and a stale or unwritten part forces every flag and marks the event.

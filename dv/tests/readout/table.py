@@ -50,3 +50,10 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_reset", "test_reset", seeds=[1, 2], two_state="gt_top"),
 ]
+# the same neighbour scenario on an orbit that is and one that is not a multiple of 16
+TESTS += [
+    top("readout_halo_100", "test_halo", env=dict(ENV, HALO_ORBIT="100"),
+        known_issue="halo ring entries are shared across the orbit wrap when the orbit length is not a "
+                    "multiple of 16, so on-time words of the last and first bunches are counted missing"),
+    top("readout_halo_128", "test_halo", env=dict(ENV, HALO_ORBIT="128")),
+]

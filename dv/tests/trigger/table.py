@@ -39,3 +39,7 @@ TESTS += [
     dict(name="trigger_hist_two_state", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[2], two_state="gt_top"),
 ]
+TESTS += [
+    dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
+]

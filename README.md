@@ -65,7 +65,7 @@ Every fragment of every top-level readout run is compared beat for beat with the
 ## Known issues
 
 - The run queue of lost and flushed events holds 16 runs. A new run starts at every resync or event-counter reset that finds events still pending. If a seventeenth run is needed, the two oldest flushed runs merge (or the L1A joins the newest run), and the lost or flushed fragments of the merged run carry consecutive rather than exact event numbers. Normal and empty fragments always keep their own numbers.
-- With an orbit length that is not a multiple of 16, halo ring entries of the last `N mod 16` bunches of an orbit are shared with bunches 0 onward, and when that remainder is below the halo deadline one crossing of each pair is counted missing and its edge towers are forced. This widens readout and never narrows it.
+- With an orbit length that is not a multiple of 16, halo ring entries of the last `N mod 16` bunches of an orbit are shared with bunches 0 onward, and when that remainder is below the halo deadline one crossing of each pair is counted missing and its edge towers are forced. This widens readout and never narrows it. `readout_halo_100` fails on it (flag blocks, `HALO_COUNT` and `HALO_MISSING` differ from the model, which never counts an on-time word missing).
 - The Murphi output model checks slightly looser lost-L1A rules than the RTL follows (every L1A lost until resync after one loss, event-counter reset deferred while FULL). The differences are listed in doc/event_protocol.rst, and the output model has not been rerun with the RTL's rules. A full run queue does not force the throttle to FULL.
 - The port `csr_rin_timeout` of the readout input is unused, because slot timeouts are generated centrally in the latency buffer.
 - Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
