@@ -8,16 +8,19 @@ from gt_model.crc import crc16_bitwise
 from gt_model.events import LatencyBuffer, ReadoutModel, srp_flags
 from gt_model.fragments import (
     CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, EMPTY, FLAG_BAD, FLUSHED, Fragment, LOST, NORMAL,
-    PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, fragment, structure_errors, truncated,
-    words_of, LinkResult,
+    PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, flag_block, fragment, structure_errors,
+    truncated, words_of, LinkResult,
 )
 from gt_model.frames import OutputFrame
+from gt_model.halo import PORTS as HALO_PORT_NAMES, HaloInputs, HaloWord, selective_flags
 from gt_model.readout import (
     FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, packet, suppress,
 )
+from gt_model.regs import REGS
 from gt_model.settings import RegisterTimeline
 from gt_model.timing import BC0, L1A, RESYNC, ECR, Crossing
 from gt_model.trigger import ApbAccess
+from invariant import check_minimal_readout
 
 QUIET = [[100] * 6 for _ in range(25)]
 
@@ -260,3 +263,119 @@ async def events_and_overflow(dut):
     assert srp_flags([0] * 32, [0] * 31 + [1])[22:24] == [FLAG_FORCED, FLAG_FORCED]
     buffer = LatencyBuffer(frames)
     assert buffer.read(5, 2000, 0).xing == 5 and buffer.read(5, 2000, 1500) is None
+
+
+def halo_frames(count, orbit_length, first_bunch=0, start=1000):
+    return [SimpleNamespace(capture=start + 8 * i, xing=i, bunch=(first_bunch + i) % orbit_length)
+            for i in range(count)]
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def halo_lookup_rules(dut):
+    """In-port ring and lookups: deadline edges, wrong stamps, a silent port, a disabled port, the
+    orbit wrap, the counters and the flags that a halo gives."""
+    offset, deadline = 18, 4
+    frames = halo_frames(300, 100, first_bunch=40)
+    out = {f.xing: f.capture + offset for f in frames}
+    lookup = {x: c + 8 * deadline for x, c in out.items()}
+    words = []
+    for frame in frames:
+        for port in range(8):
+            if port == 1 and frame.xing == 20:
+                words.append(HaloWord(lookup[20], 1, frame.bunch, 1))          # at the lookup cycle
+            elif port == 2 and frame.xing == 21:
+                words.append(HaloWord(lookup[21] - 1, 2, frame.bunch, 0xF))    # the cycle before it
+            elif port == 3 and frame.xing == 22:
+                words.append(HaloWord(out[22] + 2, 3, frame.bunch + 16, 1))    # another crossing's stamp
+            elif port == 4 and 100 <= frame.xing < 140:
+                continue                                                        # silent for 40 crossings
+            elif port == 5 and frame.xing == 30:
+                words.append(HaloWord(lookup[30] + 9, 5, frame.bunch, 1))      # late on a disabled port
+            else:
+                words.append(HaloWord(out[frame.xing] + 1 + port % 5, port, frame.bunch, frame.xing & 1))
+    enable = 0xFF & ~(1 << 5)
+    writes = [(lookup[200] + 3, "counter_clear", 0), (lookup[200] + 3, "missing_clear", 0xFF)]
+    halo = HaloInputs(frames, words, offset, lambda cycle: (deadline, enable), writes=writes).run()
+    results = {r.xing: r for r in halo.lookups}
+    assert results[20].missing == 1 << 1 and results[21].on_time["e"] == 0xF
+    assert results[22].missing == 1 << 3, "a word stamped 16 bunches ahead is not on time"
+    assert [x for x in range(100, 141) if results[x].missing] == list(range(100, 140))
+    assert not results[30].missing and "sw" not in results[30].on_time
+    # bunches 96 to 99 and 0 to 3 of every wrap, 60 and 160 crossings in, are all on time
+    assert not any(results[x].missing for x in list(range(55, 65)) + list(range(155, 165)))
+    assert halo.count(4, lookup[199] + 1) == 40 and halo.count(1, lookup[199] + 1) == 1
+    assert halo.count(4, lookup[250]) == 0 and halo.sticky(lookup[250]) == 0
+    assert halo.sticky(lookup[199] + 1) == 0b11010 and halo.irq(lookup[250])
+
+    # flags: a missing north halo forces row 0, a missing corner its tower, an on-time bit raises
+    # the three towers next to it
+    classes = [0] * 32
+    assert selective_flags(classes, [0] * 32, missing=["n"])[:9] == [FLAG_FORCED] * 8 + [FLAG_LOW]
+    assert selective_flags(classes, [0] * 32, missing=["ne"]) == [FLAG_LOW] * 7 + [FLAG_FORCED] + [FLAG_LOW] * 24
+    flags = selective_flags(classes, [0] * 32, on_time={"s": 1 << 3})
+    assert [t for t in range(32) if flags[t] == FLAG_HIGH_NB] == [26, 27, 28]
+    flags = selective_flags([1] + [0] * 31, [0] * 32, on_time={"w": 1 << 2}, missing=["sw"])
+    assert flags[0] == FLAG_MEDIUM and flags[8] == flags[16] == FLAG_HIGH_NB and flags[24] == FLAG_FORCED
+
+
+class InvariantRun:
+    """The parts of a run that the readout invariant check reads, for one L1A."""
+
+    def __init__(self, kept, flags, classes, halo=(), enable=0xFF, gap=None):
+        self.since = 0
+        self.l1a = Crossing(400, 50, 9, 3, L1A)
+        latency = 20
+        writes = [ApbAccess(1, True, REGS.address("ZS_CFG"), REGS["ZS_CFG"].encode(MODE=2)),
+                  ApbAccess(2, True, REGS.address("ZS_THR"), REGS["ZS_THR"].encode(NORMAL=140, MINIMAL=110)),
+                  ApbAccess(3, True, REGS.address("L1B_LATENCY"), latency),
+                  ApbAccess(4, True, REGS.address("SRP_CFG"), REGS["SRP_CFG"].encode(HALO_DEADLINE=2,
+                                                                                       HALO_ENABLE=enable))]
+        self.registers = RegisterTimeline(writes, [8], [])
+        samples = {link: [[100] * 6 for _ in range(25)] for link in range(32)}
+        for link, channel in (gap or {}).items():
+            samples[link][channel] = [100, 110, 125, 118, 108, 104]
+        link_words = [dict() for _ in range(32)]
+        for link in range(32):
+            for offset, word in enumerate(packet(7, self.l1a.bunch, samples[link])):
+                link_words[link][430 + offset] = word
+        self.plan = SimpleNamespace(crossing_list=[self.l1a], link_words=lambda: link_words)
+        reference = self.l1a.start - 8 * latency + 20
+        record_bunch = 88
+        self.halo_words = ([(reference, "1" * 8, {p: (record_bunch, 0) for p in HALO_PORT_NAMES})],
+                           [SimpleNamespace(cycle=reference + 3, port=port, edge=bits, reference=reference)
+                            for port, bits in halo], [])
+        results = [LinkResult(CLOSE_OK, flags[t], sorted(kept.get(t, ())),
+                              {c: samples[t][c] for c in kept.get(t, ())}) for t in range(32)]
+        record = TriggerRecord(flags=flags, classes=classes, bunch=record_bunch)
+        body = record.trigger_block() + flag_block(record, decide(results, 0, 0, 0, 1 << 27, 0))
+        for builder in range(4):
+            body += data_block(builder, results[8 * builder:8 * builder + 8])
+        beats = fragment(7, NORMAL, self.l1a.bunch, self.l1a.orbit, 0, body)
+        self.fragments = [Fragment(beats, first_valid=700, first_taken=700, last_taken=700 + len(beats))]
+
+    def resets(self):
+        return []
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def invariant_catches_suppression(dut):
+    """The readout invariant check passes a fragment that keeps every protected channel and fails one
+    that drops a channel above the minimal threshold from a medium tower, a high 3 x 3 or a halo edge."""
+    low = [FLAG_LOW] * 32
+    medium = [0] * 10 + [1] + [0] * 21
+    flags = low[:10] + [FLAG_MEDIUM] + low[11:]
+    assert not check_minimal_readout(InvariantRun({10: [5]}, flags, medium, gap={10: 5})).failures
+    result = check_minimal_readout(InvariantRun({}, flags, medium, gap={10: 5}))
+    assert len(result.failures) == 1 and "tower 10 (medium" in result.failures[0], result.failures
+
+    high = [0] * 12 + [2] + [0] * 19
+    result = check_minimal_readout(InvariantRun({}, low, high, gap={21: 7}))
+    assert len(result.failures) == 1 and "3 x 3 of tower 12" in result.failures[0], result.failures
+
+    # an edge tower whose neighbour sent a set bit, read as if the halo had been ignored
+    halo = [(HALO_PORT_NAMES.index("s"), 1 << 2)]
+    result = check_minimal_readout(InvariantRun({}, low, [0] * 32, halo=halo, gap={26: 3}))
+    assert len(result.failures) == 1 and "halo s bit 2" in result.failures[0], result.failures
+    assert result.halo_towers == 3
+    disabled = InvariantRun({}, low, [0] * 32, halo=halo, enable=0x7F & ~(1 << 4), gap={26: 3})
+    assert not check_minimal_readout(disabled).failures, "a disabled port protects nothing"
