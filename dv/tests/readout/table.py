@@ -52,8 +52,6 @@ TESTS += [
 ]
 # the same neighbour scenario on an orbit that is and one that is not a multiple of 16
 TESTS += [
-    top("readout_halo_100", "test_halo", env=dict(ENV, HALO_ORBIT="100"),
-        known_issue="halo ring entries are shared across the orbit wrap when the orbit length is not a "
-                    "multiple of 16, so on-time words of the last and first bunches are counted missing"),
+    top("readout_halo_100", "test_halo", env=dict(ENV, HALO_ORBIT="100")),
     top("readout_halo_128", "test_halo", env=dict(ENV, HALO_ORBIT="128")),
 ]
