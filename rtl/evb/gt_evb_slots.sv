@@ -38,7 +38,8 @@ module gt_evb_slots
   logic         [NUM_BUILDERS-1:0]                    add_valid_q;
   gt_evb_hold_t [NUM_BUILDERS-1:0]                    add_hold_q;
   logic         [NUM_BUILDERS-1:0][TOWER_INDEX_W-1:0] add_link_q;
-  gt_evb_part_t [NUM_BUILDERS-1:0]                    add_sum;
+  logic         [NUM_BUILDERS-1:0][    NUM_SLOTS-1:0] add_slot_q;
+  gt_evb_part_t [   NUM_SLOTS-1:0][ NUM_BUILDERS-1:0] add_sum;
   logic         [   NUM_LINKS-1:0]                    landed;
   logic         [   NUM_LINKS-1:0][       SLOT_W-1:0] landed_slot;
 
@@ -197,19 +198,22 @@ module gt_evb_slots
       if (drain_valid[builder]) begin
         add_hold_q[builder] <= drain_hold[builder];
         add_link_q[builder] <= drain_link[builder];
+        add_slot_q[builder] <= NUM_SLOTS'(1) << drain_hold[builder].slot;
       end
     end
   end
 
-  for (genvar builder = 0; builder < NUM_BUILDERS; builder++) begin : g_add
-    gt_evb_part_t stored;
-
-    assign stored = part_q[add_hold_q[builder].slot][builder];
-    assign add_sum[builder].kept_sum = stored.kept_sum + PART_SUM_W'(add_hold_q[builder].kept_sum);
-    assign add_sum[builder].forced_count = stored.forced_count +
-        PART_COUNT_W'(add_hold_q[builder].forced_count);
-    assign add_sum[builder].other_count = stored.other_count +
-        PART_COUNT_W'(add_hold_q[builder].other_count);
+  // Every slot has its own adders, so the sum does not wait for a read
+  // through the slot mux.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_add
+    for (genvar builder = 0; builder < NUM_BUILDERS; builder++) begin : g_builder
+      assign add_sum[slot][builder].kept_sum = part_q[slot][builder].kept_sum +
+          PART_SUM_W'(add_hold_q[builder].kept_sum);
+      assign add_sum[slot][builder].forced_count = part_q[slot][builder].forced_count +
+          PART_COUNT_W'(add_hold_q[builder].forced_count);
+      assign add_sum[slot][builder].other_count = part_q[slot][builder].other_count +
+          PART_COUNT_W'(add_hold_q[builder].other_count);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,8 +226,8 @@ module gt_evb_slots
         for (int builder = 0; builder < NUM_BUILDERS; builder++) begin
           if (release_now && release_head_q == SLOT_W'(slot)) begin
             part_q[slot][builder] <= '0;
-          end else if (add_valid_q[builder] && add_hold_q[builder].slot == SLOT_W'(slot)) begin
-            part_q[slot][builder] <= add_sum[builder];
+          end else if (add_valid_q[builder] && add_slot_q[builder][slot]) begin
+            part_q[slot][builder] <= add_sum[slot][builder];
           end
         end
       end
