@@ -89,16 +89,21 @@ module gt_evb_build
   logic                 [    TOWER_INDEX_W-1:0]                         next_tower;
   logic                                                                 has_next;
   logic                                                                 lane_sel;
-  logic                 [                  1:0]                         space;
+  logic                 [                  1:0]                         space_kept;
+  logic                 [                  1:0]                         take_limit;
+  logic                 [                  1:0]                         take_kept;
   logic                 [                  1:0]                         take;
   logic                 [    2*ENTRY_WORDS-1:0][            WORD_W-1:0] in_words;
   logic                                                                 in_double;
 
   // row assembly
   logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] acc_q;
+  logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] acc_kept;
+  logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] acc_shifted;
   logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] acc_next;
   logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] preload;
   logic                 [           FILL_W-1:0]                         fill_q;
+  logic                 [           FILL_W-1:0]                         fill_shifted;
   logic                 [           FILL_W-1:0]                         fill_after;
   logic                 [           FILL_W-1:0]                         preload_fill;
   logic                 [      ROW_INDEX_W-1:0]                         row_index_q;
@@ -374,41 +379,41 @@ module gt_evb_build
     end
   end
 
-  always_comb begin
-    if (!emit) begin
-      fill_after = fill_q;
-    end else if (fill_q >= FILL_W'(ROW_WORDS)) begin
-      fill_after = fill_q - FILL_W'(ROW_WORDS);
-    end else begin
-      fill_after = '0;
-    end
-  end
+  // The fill, the take and the landing places of new words are worked out
+  // both without and with an emitted row, and the emit only picks one, so it
+  // stays off the long select paths of the accumulator.
+  assign fill_shifted = fill_q >= FILL_W'(ROW_WORDS) ? fill_q - FILL_W'(ROW_WORDS) : '0;
+  assign fill_after = emit ? fill_shifted : fill_q;
 
   // entries taken this cycle, at most two of the current tower
   assign lane_sel = tower_q[0];
 
   always_comb begin
-    if (fill_after <= FILL_W'(ACC_WORDS - 2 * ENTRY_WORDS)) begin
-      space = 2'd2;
-    end else if (fill_after <= FILL_W'(ACC_WORDS - ENTRY_WORDS)) begin
-      space = 2'd1;
-    end else begin
-      space = 2'd0;
+    take_limit = 2'd2;
+    if (remain_q < CHANNEL_COUNT_W'(take_limit)) begin
+      take_limit = 2'(remain_q);
     end
-    take = 2'd2;
-    if (remain_q < CHANNEL_COUNT_W'(take)) begin
-      take = 2'(remain_q);
-    end
-    if (lane_count[lane_sel] < LANE_COUNT_W'(take)) begin
-      take = 2'(lane_count[lane_sel]);
-    end
-    if (space < take) begin
-      take = space;
+    if (lane_count[lane_sel] < LANE_COUNT_W'(take_limit)) begin
+      take_limit = 2'(lane_count[lane_sel]);
     end
     if (state_q != BUILD_FILL || !packing_q) begin
-      take = '0;
+      take_limit = '0;
     end
   end
+
+  // an emitted row always leaves room for two entries
+  always_comb begin
+    if (fill_q <= FILL_W'(ACC_WORDS - 2 * ENTRY_WORDS)) begin
+      space_kept = 2'd2;
+    end else if (fill_q <= FILL_W'(ACC_WORDS - ENTRY_WORDS)) begin
+      space_kept = 2'd1;
+    end else begin
+      space_kept = 2'd0;
+    end
+    take_kept = space_kept < take_limit ? space_kept : take_limit;
+  end
+
+  assign take = emit ? take_limit : take_kept;
 
   always_comb begin
     lane_pop = '0;
@@ -427,18 +432,22 @@ module gt_evb_build
 
   always_comb begin
     for (int word = 0; word < ACC_WORDS; word++) begin
-      if (!emit) begin
-        acc_next[word] = acc_q[word];
-      end else if (word + ROW_WORDS < ACC_WORDS) begin
-        acc_next[word] = acc_q[word+ROW_WORDS];
+      acc_kept[word] = acc_q[word];
+      if (word + ROW_WORDS < ACC_WORDS) begin
+        acc_shifted[word] = acc_q[word+ROW_WORDS];
       end else begin
-        acc_next[word] = '0;
+        acc_shifted[word] = '0;
       end
       for (int index = 0; index < 2 * ENTRY_WORDS; index++) begin
-        if (index < ENTRY_WORDS * int'(take) && FILL_W'(word) == fill_after + FILL_W'(index)) begin
-          acc_next[word] = in_words[index];
+        if (index < ENTRY_WORDS * int'(take_kept) && FILL_W'(word) == fill_q + FILL_W'(index)) begin
+          acc_kept[word] = in_words[index];
+        end
+        if (index < ENTRY_WORDS * int'(take_limit) &&
+            FILL_W'(word) == fill_shifted + FILL_W'(index)) begin
+          acc_shifted[word] = in_words[index];
         end
       end
+      acc_next[word] = emit ? acc_shifted[word] : acc_kept[word];
     end
   end
 

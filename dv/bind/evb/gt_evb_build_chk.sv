@@ -78,6 +78,11 @@ module gt_evb_build_chk
       state_q == BUILD_FILL && row_index_q == rows_total_q |-> !packing_q && fill_q == '0)
   else $error("block data left over after its last row");
 
+  // the take of an emitting cycle assumes that an emitted row leaves room for two entries
+  fill_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q <= FILL_W'(ACC_WORDS))
+  else $error("accumulator filled past its size");
+
 endmodule
 
 bind gt_evb_build gt_evb_build_chk u_gt_evb_build_chk (
