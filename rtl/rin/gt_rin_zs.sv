@@ -29,7 +29,10 @@ module gt_rin_zs
   logic                                                    last_pair_s1;
   logic           [         SAMPLE_W-1:0]                  sample_low;
   logic           [         SAMPLE_W-1:0]                  sample_high;
-  logic           [         SAMPLE_W-1:0]                  peak_before;
+  logic                                                    first_pair_s1;
+  logic                                                    high_over_low;
+  logic                                                    low_over_peak;
+  logic                                                    high_over_peak;
   logic           [         SAMPLE_W-1:0]                  peak_next;
   logic                                                    above;
   logic           [     2**CHANNEL_W-1:0]                  force_mask;
@@ -53,15 +56,21 @@ module gt_rin_zs
   // running peak of the channel
   assign sample_low = parse_word_s1[SAMPLE_W-1:0];
   assign sample_high = parse_word_s1[LINK_WORD_W-1:SAMPLE_W];
-  assign peak_before = parse_token_s1.pair == '0 ? '0 : peak_q;
+  assign first_pair_s1 = parse_token_s1.pair == '0;
+
+  // The three compares run side by side, and the first pair of a channel
+  // ignores the peak left from the channel before.
+  assign high_over_low = sample_high > sample_low;
+  assign low_over_peak = first_pair_s1 || sample_low > peak_q;
+  assign high_over_peak = first_pair_s1 || sample_high > peak_q;
 
   always_comb begin
-    peak_next = peak_before;
-    if (sample_low > peak_next) begin
-      peak_next = sample_low;
-    end
-    if (sample_high > peak_next) begin
+    if (high_over_low && high_over_peak) begin
       peak_next = sample_high;
+    end else if (low_over_peak) begin
+      peak_next = sample_low;
+    end else begin
+      peak_next = peak_q;
     end
   end
 
