@@ -668,7 +668,7 @@ Packets of events before the resync that arrive later match no slot and are disc
 Registers
 ---------
 
-The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Reads of the spy window take one extra wait state. Other accesses complete without wait states.
+The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Every access takes one wait state, in which the address latched in the setup phase is decoded, so ``pready`` is first high in the second cycle of the access phase. Reads of the spy window take a second wait state. An access whose setup phase falls in reset is started in its first access cycle and takes one more wait state.
 
 Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
 

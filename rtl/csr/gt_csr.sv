@@ -69,7 +69,8 @@ module gt_csr
   gt_csr_read_t                                     spy_apb_read;
   logic                                             spy_apb_window_hit;
   logic          [          DATA_W-1:0]             spy_apb_rdata;
-  logic                                             apb_regs_start;
+  logic          [          ADDR_W-1:0]             apb_regs_addr;
+  logic                                             apb_spy_read_start;
   gt_csr_write_t                                    apb_regs_write;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -100,21 +101,22 @@ module gt_csr
 
   // APB port
   gt_csr_apb u_apb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .psel          (psel),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .regs_apb_read (regs_apb_read),
-      .spy_apb_hit   (spy_apb_window_hit),
-      .spy_apb_rdata (spy_apb_rdata),
-      .apb_regs_start(apb_regs_start),
-      .apb_regs_write(apb_regs_write)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .apb_regs_addr     (apb_regs_addr),
+      .regs_apb_read     (regs_apb_read),
+      .spy_apb_hit       (spy_apb_window_hit),
+      .spy_apb_rdata     (spy_apb_rdata),
+      .apb_spy_read_start(apb_spy_read_start),
+      .apb_regs_write    (apb_regs_write)
   );
 
   // read decode of every block
@@ -135,7 +137,7 @@ module gt_csr
   gt_csr_ctrl u_ctrl (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .apb_ctrl_addr          (paddr),
+      .apb_ctrl_addr          (apb_regs_addr),
       .ctrl_apb_read          (ctrl_apb_read),
       .apb_ctrl_write         (apb_regs_write),
       .ctrl_plain             (ctrl_plain),
@@ -164,7 +166,7 @@ module gt_csr
   gt_csr_status u_status (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .apb_status_addr      (paddr),
+      .apb_status_addr      (apb_regs_addr),
       .status_apb_read      (status_apb_read),
       .apb_status_write     (apb_regs_write),
       .tcd_csr_bunch        (tcd_timing.bunch),
@@ -193,7 +195,7 @@ module gt_csr
   gt_csr_shadow u_shadow (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .apb_shadow_addr          (paddr),
+      .apb_shadow_addr          (apb_regs_addr),
       .shadow_apb_read          (shadow_apb_read),
       .apb_shadow_write         (apb_regs_write),
       .bxa_shadow_delay_write   (bxa_csr_delay_write),
@@ -216,7 +218,7 @@ module gt_csr
       .scrub_shadow_repair      (scrub_shadow_repair),
       .scrub_shadow_repair_index(scrub_shadow_repair_index),
       .ctrl_counter_clear       (ctrl_counter_clear),
-      .apb_scrub_addr           (paddr),
+      .apb_scrub_addr           (apb_regs_addr),
       .scrub_apb_read           (scrub_apb_read)
   );
 
@@ -233,7 +235,7 @@ module gt_csr
       .l1b_csr_events      (l1b_csr_events),
       .evb_csr_reject      (evb_csr_reject),
       .evb_csr_occupancy   (evb_csr_occupancy),
-      .apb_counters_addr   (paddr),
+      .apb_counters_addr   (apb_regs_addr),
       .counters_apb_read   (counters_apb_read)
   );
 
@@ -248,8 +250,8 @@ module gt_csr
       .ctrl_spy_arm      (ctrl_spy_arm),
       .ctrl_spy_event    (ctrl_plain[PLAIN_SPY_CFG][SPY_CFG_EVENT_LSB+:SPY_CFG_EVENT_W]),
       .spy_status_done   (spy_status_done),
-      .apb_spy_addr      (paddr),
-      .apb_spy_read_start(apb_regs_start && !pwrite && paddr[1:0] == 2'b00),
+      .apb_spy_addr      (apb_regs_addr),
+      .apb_spy_read_start(apb_spy_read_start),
       .spy_apb_read      (spy_apb_read),
       .spy_apb_window_hit(spy_apb_window_hit),
       .spy_apb_rdata     (spy_apb_rdata)

@@ -12,23 +12,26 @@ module gt_csr_apb
     output logic          [DATA_W-1:0] prdata,
     output logic                       pready,
     output logic                       pslverr,
-    // decode of paddr by the register blocks
+    // decode of the latched address by the register blocks
+    output logic          [ADDR_W-1:0] apb_regs_addr,
     input  gt_csr_read_t               regs_apb_read,
     input  logic                       spy_apb_hit,
     input  logic          [DATA_W-1:0] spy_apb_rdata,
-    // transfer start and write request
-    output logic                       apb_regs_start,
+    // spy read launch and write request
+    output logic                       apb_spy_read_start,
     output gt_csr_write_t              apb_regs_write
 );
 
   typedef enum logic [1:0] {
-    APB_IDLE  = 2'd0,
-    APB_WAIT  = 2'd1,
-    APB_READY = 2'd2
+    APB_IDLE   = 2'd0,
+    APB_DECODE = 2'd1,
+    APB_WAIT   = 2'd2,
+    APB_READY  = 2'd3
   } apb_state_e;
 
   apb_state_e              state_q;
   apb_state_e              state_d;
+  logic                    start;
   logic                    error_d;
   logic                    spy_read_d;
   logic                    write_q;
@@ -40,26 +43,29 @@ module gt_csr_apb
   logic                    rdata_load;
   logic       [DATA_W-1:0] rdata_d;
 
-  // A transfer starts in its setup cycle. An access phase seen in idle is a
-  // setup that fell in reset, and it is started late with one wait state.
-  // The access phase itself needs no check of penable, because a started
-  // transfer always completes in the next cycle or the one after.
-  assign apb_regs_start = state_q == APB_IDLE && psel;
+  // A transfer starts in its setup cycle and is decoded from the latched
+  // address in the cycle after, so the input delay of paddr never meets the
+  // read mux. An access phase seen in idle is a setup that fell in reset, and
+  // it is started late. The access phase itself needs no check of penable,
+  // because a started transfer always runs to its end.
+  assign start = state_q == APB_IDLE && psel;
 
   // decode
-  assign error_d = paddr[1:0] != 2'b00 || !regs_apb_read.hit || (pwrite && regs_apb_read.read_only);
-  assign spy_read_d = spy_apb_hit && !pwrite && !error_d;
+  assign error_d = addr_q[1:0] != 2'b00 || !regs_apb_read.hit
+      || (write_q && regs_apb_read.read_only);
+  assign spy_read_d = spy_apb_hit && !write_q && !error_d;
 
   always_comb begin
     state_d = state_q;
     case (state_q)
       APB_IDLE: begin
-        if (psel) begin
-          state_d = spy_read_d ? APB_WAIT : APB_READY;
+        if (start) begin
+          state_d = APB_DECODE;
         end
       end
-      APB_WAIT: state_d = APB_READY;
-      default:  state_d = APB_IDLE;
+      APB_DECODE: state_d = spy_read_d ? APB_WAIT : APB_READY;
+      APB_WAIT:   state_d = APB_READY;
+      default:    state_d = APB_IDLE;
     endcase
   end
 
@@ -75,13 +81,11 @@ module gt_csr_apb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
-      error_q <= 1'b0;
       addr_q  <= '0;
       wdata_q <= '0;
       wmask_q <= '0;
-    end else if (apb_regs_start) begin
+    end else if (start) begin
       write_q <= pwrite;
-      error_q <= error_d;
       addr_q  <= paddr;
       wdata_q <= pwdata;
       for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
@@ -90,13 +94,24 @@ module gt_csr_apb
     end
   end
 
-  // read data, from the register blocks at the start or from the spy after its wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+    end else if (state_q == APB_DECODE) begin
+      error_q <= error_d;
+    end
+  end
+
+  assign apb_regs_addr = addr_q;
+  assign apb_spy_read_start = state_q == APB_DECODE && !write_q && addr_q[1:0] == 2'b00;
+
+  // read data, from the register blocks after the decode or from the spy after its wait
   always_comb begin
     rdata_load = 1'b0;
     rdata_d = '0;
-    if (apb_regs_start) begin
+    if (state_q == APB_DECODE) begin
       rdata_load = 1'b1;
-      if (!pwrite && !error_d) begin
+      if (!write_q && !error_d) begin
         rdata_d = regs_apb_read.data;
       end
     end else if (state_q == APB_WAIT) begin

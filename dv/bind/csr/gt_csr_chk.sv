@@ -24,6 +24,7 @@ module gt_csr_chk
 );
 
   logic                      spy_window;
+  logic                      spy_read;
   logic                      repair_check_q;
   logic [SHADOW_INDEX_W-1:0] repair_index_q;
   logic [        DATA_W-1:0] repair_expected_q;
@@ -48,18 +49,31 @@ module gt_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
   else $error("pslverr without pready");
 
-  // an access whose setup phase fell in reset takes one more wait state
-  one_wait_state_a :
+  // Every access waits one cycle for its address decode and a spy window read
+  // a second one for the macro. An access whose setup phase fell in reset
+  // takes one more wait state.
+  assign spy_read = !pwrite && spy_window && paddr[1:0] == 2'b00;
+
+  decode_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n, 2
-  ) && psel && penable && !pready |=> pready)
-  else $error("access longer than one wait state");
+  ) && $past(
+      psel && !penable
+  ) && psel && penable && !spy_read |-> !pready ##1 pready)
+  else $error("access without exactly one wait state");
 
-  wait_only_for_spy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready && $past(
-      psel && !penable && rst_n
-  ) |-> !pwrite && spy_window && paddr[1:0] == 2'b00)
-  else $error("wait state on an access outside the spy window");
+  spy_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $past(
+      psel && !penable
+  ) && psel && penable && spy_read |-> !pready ##1 !pready ##1 pready)
+  else $error("spy window read without exactly two wait states");
+
+  longest_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && !pready) [* 3] |=> pready)
+  else $error("access longer than three wait states");
 
   read_data_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)

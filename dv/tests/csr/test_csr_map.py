@@ -156,7 +156,7 @@ async def byte_strobes(dut):
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def wait_states(dut):
-    """Register accesses complete without wait states, spy reads with one."""
+    """Every access takes one wait state, spy window reads two."""
     env = Env(dut)
     await env.start()
     waits = []
@@ -181,7 +181,7 @@ async def wait_states(dut):
     await env.read(env.addr("SPY_STATUS"))
     await env.write(env.addr("SPY_DATA", 3), 1, error=True)
     monitor.cancel()
-    assert waits == [0, 0, 0, 0, 1, 0, 0], f"wait states {waits}"
+    assert waits == [1, 1, 1, 1, 2, 1, 1], f"wait states {waits}"
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
@@ -225,6 +225,8 @@ async def reset_mid_transfer(dut):
     dut.pstrb.value = 0xF
     await RisingEdge(dut.clk)
     dut.penable.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.pready.value) == 0, "first access after reset without its wait state"
     await FallingEdge(dut.clk)
     assert int(dut.pready.value) == 1, "first access after reset not accepted"
     await RisingEdge(dut.clk)

@@ -298,12 +298,12 @@ async def event_wins_over_clear(dut):
     reg = env.reg("HALO_MISSING")
 
     async def clear_with_event(addr):
-        # the input is registered once, so a pulse in the setup cycle sets the
-        # bit at the edge that completes the write
+        # the input is registered once, so a pulse in the wait state of the
+        # access phase sets the bit at the edge that completes the write
         env.apb.write_nowait(addr, 0xFFFFFFFF)
         while True:
             await FallingEdge(dut.clk)
-            if int(dut.psel.value) and not int(dut.penable.value):
+            if int(dut.psel.value) and int(dut.penable.value):
                 break
         dut.srp_csr_halo_missing.value = 0x10
         await FallingEdge(dut.clk)
