@@ -204,7 +204,8 @@ class TriggerModel:
 
     def run(self, stimulus, read_window=(24, 2)):
         before, after = read_window
-        reads = [ReadCheck(a) for a in stimulus.apb if not a.write]
+        # a read that completes after the last modelled cycle sampled a value the model never reached
+        reads = [ReadCheck(a) for a in stimulus.apb if not a.write and a.cycle <= stimulus.end]
         read_cycles = defaultdict(list)
         for check in reads:
             for cycle in range(check.access.cycle - before, check.access.cycle + after + 1):

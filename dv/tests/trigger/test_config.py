@@ -10,6 +10,7 @@ from trigger_env import TriggerEnv
 
 ORBIT = 128
 XING = 8
+APB_WAITS = 1  # wait states of a register write
 
 
 def differing(model, other, first, last):
@@ -57,13 +58,14 @@ async def mid_orbit_write_lands_at_bc0(dut):
     await env.read(ACTIVE_OFFSET + REGS.address("TPG_TAP", 2))
     await env.read(REGS.address("TPG_TAP", 2))
 
-    # one write in the cycle after the BC0 strobe waits for the next BC0, one in the strobe cycle does not
-    late = await env.access(True, REGS.address("TPG_FG_MIN"), 1234, setup_cycle=bc0[2])
+    # one write completing in the cycle after the BC0 strobe waits for the next BC0, one completing
+    # in the strobe cycle does not
+    late = await env.access(True, REGS.address("TPG_FG_MIN"), 1234, setup_cycle=bc0[2] - APB_WAITS)
     await env.until(bc0[2] + XING * 4)
     await env.read(ACTIVE_OFFSET + REGS.address("TPG_TAP", 2))
     await env.read(ACTIVE_OFFSET + REGS.address("TPG_FG_MIN"))
     await env.read(ACTIVE_OFFSET + REGS.address("LINK_DELAY", moved[0] // 8))
-    on_time = await env.access(True, REGS.address("TET_MIN"), 4321, setup_cycle=bc0[3] - 1)
+    on_time = await env.access(True, REGS.address("TET_MIN"), 4321, setup_cycle=bc0[3] - 1 - APB_WAITS)
     await env.until(bc0[3] + XING * 4)
     await env.read(ACTIVE_OFFSET + REGS.address("TPG_FG_MIN"))
     await env.read(ACTIVE_OFFSET + REGS.address("TET_MIN"))
