@@ -112,3 +112,4 @@ The plan was followed with these changes, each reflected in :doc:`interface`:
 * An event with a link closed as missing, timed out or in error always passes the readout energy filter and is marked incomplete, so one bad link cannot discard an event.
 * Lost and flushed events are kept as runs of consecutive event numbers, and a new run starts wherever the numbering breaks, so every L1A keeps its own number across resyncs and event-counter resets.
 * A stored halo word is emptied by the lookup that uses it, so a silent neighbour is not taken for one that is on time an orbit later.
+* Every register access takes one wait state, not only reads of the spy buffer. The address is latched in the setup phase and decoded in the wait state, because the read mux over all register blocks did not fit behind the input delay of ``paddr`` in one cycle.
