@@ -54,6 +54,10 @@ module gt_l1b_lbuf
   logic                                     flag_write;
   logic                [      LB_DEPTH-1:0] prim_row_valid_q;
   logic                [      LB_DEPTH-1:0] flag_row_valid_q;
+  logic                                     prim_valid_set_q;
+  logic                                     flag_valid_set_q;
+  logic                [    LB_INDEX_W-1:0] prim_valid_index_q;
+  logic                [    LB_INDEX_W-1:0] flag_valid_index_q;
 
   // decode stage
   logic                                     decode_q;
@@ -223,20 +227,41 @@ module gt_l1b_lbuf
     end
   end
 
-  // row valid bits
+  // Row valid bits are set one cycle after the write, to keep the read
+  // phase compare off the 1,024 row enables. A row is read at the earliest
+  // four crossings after its write, so the late bit is never seen.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prim_valid_set_q <= 1'b0;
+      flag_valid_set_q <= 1'b0;
+    end else begin
+      prim_valid_set_q <= prim_write;
+      flag_valid_set_q <= flag_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prim_write) begin
+      prim_valid_index_q <= prim_index_q;
+    end
+    if (flag_write) begin
+      flag_valid_index_q <= flag_index_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prim_row_valid_q <= '0;
-    end else if (prim_write) begin
-      prim_row_valid_q[prim_index_q] <= 1'b1;
+    end else if (prim_valid_set_q) begin
+      prim_row_valid_q[prim_valid_index_q] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flag_row_valid_q <= '0;
-    end else if (flag_write) begin
-      flag_row_valid_q[flag_index_q] <= 1'b1;
+    end else if (flag_valid_set_q) begin
+      flag_row_valid_q[flag_valid_index_q] <= 1'b1;
     end
   end
 
