@@ -18,8 +18,13 @@ from tpg_smoke_model import (
     unpack_prim,
 )
 
-ET_LATENCY = 14
-PRIM_LATENCY = 18
+# The output frame of a capture takes the primitives and sums that are valid
+# 26 cycles after the capture, and the aligned crossing arrives 2 cycles after
+# it (trigger path timing in the microarchitecture). The sums follow the
+# energies by 5 cycles. Within these limits the latency may be any value, but
+# it must be the same on every crossing.
+PRIM_LATENCY_MAX = 24
+ET_LATENCY_MAX = 19
 PULSE = [0.3, 1.0, 0.7, 0.4, 0.2]
 
 
@@ -31,6 +36,9 @@ class Bench:
         self.csr = Config()
         self.cycle = 0
         self.expected = {}
+        self.et_pending = []
+        self.et_latency = None
+        self.prim_latency = None
         self.checked_et = 0
         self.checked_prim = 0
         self.nonzero_cet = 0
@@ -61,11 +69,22 @@ class Bench:
         self.cycle += 1
         self.sample()
 
+    def latency(self, name, known, source, limit):
+        value = self.cycle - source
+        assert value <= limit, f"{name} latency {value} cycles, the frame needs at most {limit}"
+        assert known is None or value == known, f"{name} latency {value} cycles, before {known}"
+        return value
+
+    def flush(self):
+        self.expected.clear()
+        self.et_pending.clear()
+
     def sample(self):
         dut = self.dut
         if int(dut.tpg_et_valid.value):
-            source = self.cycle - ET_LATENCY
-            assert source in self.expected, f"cycle {self.cycle}: tpg_et_valid without a crossing"
+            assert self.et_pending, f"cycle {self.cycle}: tpg_et_valid without a crossing"
+            source = self.et_pending.pop(0)
+            self.et_latency = self.latency("Et", self.et_latency, source, ET_LATENCY_MAX)
             tag, et, error, _, _ = self.expected[source]
             got_tag, got_error, got_et = unpack_et(int(dut.tpg_et.value))
             assert got_tag == tag, f"et tag {got_tag} != {tag}"
@@ -73,8 +92,10 @@ class Bench:
             assert got_error == error, f"crossing {tag}: tower error {diff(got_error, error)}"
             self.checked_et += 1
         if int(dut.tpg_prim_valid.value):
-            source = self.cycle - PRIM_LATENCY
-            assert source in self.expected, f"cycle {self.cycle}: tpg_prim_valid without a crossing"
+            assert self.expected, f"cycle {self.cycle}: tpg_prim_valid without a crossing"
+            source = next(iter(self.expected))
+            assert source not in self.et_pending, f"cycle {self.cycle}: primitives before the energies"
+            self.prim_latency = self.latency("primitive", self.prim_latency, source, PRIM_LATENCY_MAX)
             tag, _, error, fine_grain, cet = self.expected.pop(source)
             got_tag, got_error, got_fine_grain, got_cet = unpack_prim(int(dut.tpg_prim.value))
             assert got_tag == tag, f"prim tag {got_tag} != {tag}"
@@ -85,7 +106,7 @@ class Bench:
             self.nonzero_cet += sum(1 for value in cet if value)
             self.fine_grain += sum(fine_grain)
             self.tower_errors += sum(error)
-        stale = [c for c in self.expected if c < self.cycle - PRIM_LATENCY]
+        stale = [c for c in self.expected if c < self.cycle - PRIM_LATENCY_MAX]
         assert not stale, f"no output for crossings sent in cycles {stale}"
 
     async def idle(self, cycles):
@@ -121,13 +142,15 @@ class Bench:
         et, error, fine_grain, cet = self.model.step(crossing, self.csr)
         await FallingEdge(dut.clk)
         self.expected[self.cycle] = (crossing.tag(), et, error, fine_grain, cet)
+        self.et_pending.append(self.cycle)
         self.cycle += 1
         self.sample()
         await self.idle(gap - 1)
 
     async def drain(self):
-        await self.idle(PRIM_LATENCY + 2)
+        await self.idle(PRIM_LATENCY_MAX + 2)
         assert not self.expected, "outputs missing at the end"
+        self.dut._log.info("Et latency %s cycles, primitive latency %s cycles", self.et_latency, self.prim_latency)
 
 
 def diff(got, want):
@@ -245,7 +268,7 @@ async def reset_in_traffic(dut):
         await bench.send(bench.make_crossing(False, 8000, 0.05))
         await bench.idle(cut)
         dut.rst_n.value = 0
-        bench.expected.clear()
+        bench.flush()
         bench.model.reset()
         bench.set_csr(Config())
         await bench.idle(3)
