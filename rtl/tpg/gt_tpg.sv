@@ -20,6 +20,10 @@ module gt_tpg
   gt_xing_tag_t tag_s0;
   gt_xing_tag_t hold_tag_s1;
   logic accept_s0;
+  logic load_map_s0;
+  logic load_taps_s1;
+  logic load_shift_s4;
+  logic load_tower_s6;
 
   logic [SLOTS_PER_ENGINE-1:0] sweep_slot_s1;
   gt_tpg_slot_ctl_t ctl_s1;
@@ -36,12 +40,12 @@ module gt_tpg
   logic valid_s9;
   logic valid_s10;
   logic valid_s11;
+  logic valid_s12;
   gt_xing_tag_t tag_s7;
-  gt_xing_tag_t tag_s11;
-  logic [NUM_TOWERS-1:0] error_s11;
-  logic [NUM_TOWERS-1:0] fine_grain_s11;
+  gt_xing_tag_t tag_s12;
+  logic [NUM_TOWERS-1:0] error_s12;
+  logic [NUM_TOWERS-1:0] fine_grain_s12;
 
-  logic [NUM_STRIPS-1:0][STRIP_INDEX_W-1:0] cfg_map;
   logic [NUM_TAPS-1:0][TAP_W-1:0] cfg_taps;
   logic [SHIFT_W-1:0] cfg_shift;
   gt_tpg_fg_cfg_t cfg_fg_settings;
@@ -50,9 +54,9 @@ module gt_tpg
   gt_tpg_peak_t [NUM_ENGINES-1:0][SLOTS_PER_ENGINE-1:0] engine_peak_s6;
   logic [NUM_TOWERS-1:0][ET_W-1:0] tower_et_s7;
   logic [NUM_TOWERS-1:0] tower_error_s7;
-  logic [NUM_TOWERS-1:0][1:0][STRIP_PAIR_W-1:0] tower_fg_pair_s7;
-  logic [NUM_TOWERS-1:0] fine_grain_s9;
-  logic [NUM_TOWERS-1:0][CET_W-1:0] cet_s11;
+  gt_tpg_fg_pairs_t [NUM_TOWERS-1:0] tower_fg_pairs_s7;
+  logic [NUM_TOWERS-1:0] fine_grain_s10;
+  logic [NUM_TOWERS-1:0][CET_W-1:0] cet_s12;
 
   // raw strips with their link flags
   always_comb begin
@@ -132,16 +136,19 @@ module gt_tpg
     end
   end
 
-  // stage copies of the settings
+  // stage copies of the settings, the strip map in the engines
+  assign load_map_s0   = accept_s0 && tag_s0.bc0_tag;
+  assign load_taps_s1  = ctl_s1.valid && ctl_s1.first && ctl_s1.bc0_tag;
+  assign load_shift_s4 = ctl_s4.valid && ctl_s4.first && ctl_s4.bc0_tag;
+  assign load_tower_s6 = tower_load_s6 && tag_s6.bc0_tag;
+
   gt_tpg_cfg u_cfg (
       .clk                 (clk),
       .rst_n               (rst_n),
       .csr_tpg_cfg         (csr_tpg_cfg),
-      .ctl_cfg_load_map    (accept_s0 && tag_s0.bc0_tag),
-      .ctl_cfg_load_taps   (ctl_s1.valid && ctl_s1.first && ctl_s1.bc0_tag),
-      .ctl_cfg_load_shift  (ctl_s4.valid && ctl_s4.first && ctl_s4.bc0_tag),
-      .ctl_cfg_load_tower  (tower_load_s6 && tag_s6.bc0_tag),
-      .cfg_engine_map      (cfg_map),
+      .ctl_cfg_load_taps   (load_taps_s1),
+      .ctl_cfg_load_shift  (load_shift_s4),
+      .ctl_cfg_load_tower  (load_tower_s6),
       .cfg_engine_taps     (cfg_taps),
       .cfg_engine_shift    (cfg_shift),
       .cfg_fg_settings     (cfg_fg_settings),
@@ -150,12 +157,15 @@ module gt_tpg
 
   // filter engines
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    gt_tpg_engine u_engine (
+    gt_tpg_engine #(
+        .ENGINE(e)
+    ) u_engine (
         .clk                 (clk),
         .rst_n               (rst_n),
         .sweep_engine_slot_s1(sweep_slot_s1),
         .hold_engine_strip_s1(hold_strip_s1),
-        .cfg_engine_map_s1   (cfg_map[SLOTS_PER_ENGINE*e+:SLOTS_PER_ENGINE]),
+        .ctl_engine_load_map (load_map_s0),
+        .csr_engine_map      (csr_tpg_cfg.strip_map[SLOTS_PER_ENGINE*e+:SLOTS_PER_ENGINE]),
         .cfg_engine_taps_s2  (cfg_taps),
         .cfg_engine_shift_s5 (cfg_shift),
         .engine_tower_peak_s6(engine_peak_s6[e])
@@ -170,7 +180,7 @@ module gt_tpg
       .engine_tower_peak_s6(engine_peak_s6),
       .tower_et_s7         (tower_et_s7),
       .tower_error_s7      (tower_error_s7),
-      .tower_fg_pair_s7    (tower_fg_pair_s7)
+      .tower_fg_pairs_s7   (tower_fg_pairs_s7)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,6 +190,7 @@ module gt_tpg
       valid_s9  <= 1'b0;
       valid_s10 <= 1'b0;
       valid_s11 <= 1'b0;
+      valid_s12 <= 1'b0;
       tag_s7    <= '0;
     end else begin
       valid_s7  <= tower_load_s6;
@@ -187,6 +198,7 @@ module gt_tpg
       valid_s9  <= valid_s8;
       valid_s10 <= valid_s9;
       valid_s11 <= valid_s10;
+      valid_s12 <= valid_s11;
       if (tower_load_s6) begin
         tag_s7 <= tag_s6;
       end
@@ -195,14 +207,15 @@ module gt_tpg
 
   // fine grain
   gt_tpg_fg u_fg (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctl_fg_valid_s7      (valid_s7),
-      .ctl_fg_valid_s8      (valid_s8),
-      .cfg_fg_settings_s7   (cfg_fg_settings),
-      .tower_et_s7          (tower_et_s7),
-      .tower_fg_pair_s7     (tower_fg_pair_s7),
-      .fg_prim_fine_grain_s9(fine_grain_s9)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_fg_valid_s7       (valid_s7),
+      .ctl_fg_valid_s8       (valid_s8),
+      .ctl_fg_valid_s9       (valid_s9),
+      .cfg_fg_settings_s7    (cfg_fg_settings),
+      .tower_et_s7           (tower_et_s7),
+      .tower_fg_pairs_s7     (tower_fg_pairs_s7),
+      .fg_prim_fine_grain_s10(fine_grain_s10)
   );
 
   // compression
@@ -213,21 +226,22 @@ module gt_tpg
       .ctl_compress_valid_s8  (valid_s8),
       .ctl_compress_valid_s9  (valid_s9),
       .ctl_compress_valid_s10 (valid_s10),
+      .ctl_compress_valid_s11 (valid_s11),
       .cfg_compress_segment_s7(cfg_segment),
       .tower_et_s7            (tower_et_s7),
-      .compress_prim_cet_s11  (cet_s11)
+      .compress_prim_cet_s12  (cet_s12)
   );
 
   // primitive fields that wait for the compression
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_s11        <= '0;
-      error_s11      <= '0;
-      fine_grain_s11 <= '0;
-    end else if (valid_s10) begin
-      tag_s11        <= tag_s7;
-      error_s11      <= tower_error_s7;
-      fine_grain_s11 <= fine_grain_s9;
+      tag_s12        <= '0;
+      error_s12      <= '0;
+      fine_grain_s12 <= '0;
+    end else if (valid_s11) begin
+      tag_s12        <= tag_s7;
+      error_s12      <= tower_error_s7;
+      fine_grain_s12 <= fine_grain_s10;
     end
   end
 
@@ -237,10 +251,10 @@ module gt_tpg
   assign tpg_et.et = tower_et_s7;
   assign tpg_et_valid = valid_s7;
 
-  assign tpg_prim.tag = tag_s11;
-  assign tpg_prim.tower_error = error_s11;
-  assign tpg_prim.fine_grain = fine_grain_s11;
-  assign tpg_prim.cet = cet_s11;
-  assign tpg_prim_valid = valid_s11;
+  assign tpg_prim.tag = tag_s12;
+  assign tpg_prim.tower_error = error_s12;
+  assign tpg_prim.fine_grain = fine_grain_s12;
+  assign tpg_prim.cet = cet_s12;
+  assign tpg_prim_valid = valid_s12;
 
 endmodule

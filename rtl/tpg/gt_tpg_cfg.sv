@@ -2,20 +2,21 @@ module gt_tpg_cfg
   import gt_pkg::*;
   import gt_tpg_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  gt_tpg_cfg_t                                          csr_tpg_cfg,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // the engines keep their own copies of the strip map
+    input  gt_tpg_cfg_t                                  csr_tpg_cfg,
+    // verilator lint_on UNUSEDSIGNAL
     // the crossing with the BC0 tag enters the stage
-    input  logic                                                 ctl_cfg_load_map,
-    input  logic                                                 ctl_cfg_load_taps,
-    input  logic                                                 ctl_cfg_load_shift,
-    input  logic                                                 ctl_cfg_load_tower,
+    input  logic                                         ctl_cfg_load_taps,
+    input  logic                                         ctl_cfg_load_shift,
+    input  logic                                         ctl_cfg_load_tower,
     // stage copies
-    output logic           [  NUM_STRIPS-1:0][STRIP_INDEX_W-1:0] cfg_engine_map,
-    output logic           [    NUM_TAPS-1:0][        TAP_W-1:0] cfg_engine_taps,
-    output logic           [     SHIFT_W-1:0]                    cfg_engine_shift,
-    output gt_tpg_fg_cfg_t                                       cfg_fg_settings,
-    output gt_segment_t    [NUM_SEGMENTS-1:0]                    cfg_compress_segment
+    output logic           [    NUM_TAPS-1:0][TAP_W-1:0] cfg_engine_taps,
+    output logic           [     SHIFT_W-1:0]            cfg_engine_shift,
+    output gt_tpg_fg_cfg_t                               cfg_fg_settings,
+    output gt_segment_t    [NUM_SEGMENTS-1:0]            cfg_compress_segment
 );
 
   localparam gt_tpg_cfg_t CfgReset = tpg_cfg_reset();
@@ -27,15 +28,6 @@ module gt_tpg_cfg
     taps_applied = csr_tpg_cfg.taps;
     if (csr_tpg_cfg.five_tap) begin
       taps_applied[NUM_TAPS-1] = '0;
-    end
-  end
-
-  // strip map, sweep stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_engine_map <= CfgReset.strip_map;
-    end else if (ctl_cfg_load_map) begin
-      cfg_engine_map <= csr_tpg_cfg.strip_map;
     end
   end
 

@@ -1,14 +1,18 @@
 module gt_tpg_engine
   import gt_pkg::*;
   import gt_tpg_pkg::*;
-(
+#(
+    parameter int unsigned ENGINE = 0
+) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     // one-hot slot of the sweep, zero when idle
     input  logic          [SLOTS_PER_ENGINE-1:0]                    sweep_engine_slot_s1,
     input  gt_tpg_strip_t [      NUM_STRIPS-1:0]                    hold_engine_strip_s1,
+    // strip map of the engine's slots, loaded as the tagged crossing enters the sweep
+    input  logic                                                    ctl_engine_load_map,
+    input  logic          [SLOTS_PER_ENGINE-1:0][STRIP_INDEX_W-1:0] csr_engine_map,
     // stage copies of the settings
-    input  logic          [SLOTS_PER_ENGINE-1:0][STRIP_INDEX_W-1:0] cfg_engine_map_s1,
     input  logic          [        NUM_TAPS-1:0][        TAP_W-1:0] cfg_engine_taps_s2,
     input  logic          [         SHIFT_W-1:0]                    cfg_engine_shift_s5,
     // peaks of the engine's slots, slot i in entry i after the last slot
@@ -21,6 +25,7 @@ module gt_tpg_engine
   logic valid_s4;
   logic valid_s5;
 
+  logic [SLOTS_PER_ENGINE-1:0][STRIP_INDEX_W-1:0] map_ring_q;
   logic [STRIP_INDEX_W-1:0] map_index_s1;
   gt_tpg_strip_t strip_s1;
   gt_tpg_strip_t strip_s2;
@@ -33,8 +38,10 @@ module gt_tpg_engine
   logic error_s5;
 
   logic [NUM_TAPS-1:0][STRIP_W-1:0] operand_s2;
-  logic [NUM_TAPS-1:0][PRODUCT_W-1:0] product_s2;
-  logic [NUM_TAPS-1:0][PRODUCT_W-1:0] product_s3;
+  logic [NUM_TAPS-1:0][TAP_PART_LOW_W-1:0] part_low_s2;
+  logic [NUM_TAPS-1:0][TAP_PART_HIGH_W-1:0] part_high_s2;
+  logic [NUM_TAPS-1:0][TAP_PART_LOW_W-1:0] part_low_s3;
+  logic [NUM_TAPS-1:0][TAP_PART_HIGH_W-1:0] part_high_s3;
   logic [NUM_TAPS/2-1:0][PAIR_W-1:0] pair_s3;
   logic [NUM_TAPS/2-1:0][PAIR_W-1:0] pair_s4;
   logic signed [FIR_SUM_W-1:0] total_s4;
@@ -63,14 +70,25 @@ module gt_tpg_engine
     end
   end
 
-  // strip map
-  always_comb begin
-    map_index_s1 = '0;
-    for (int i = 0; i < SLOTS_PER_ENGINE; i++) begin
-      map_index_s1 |= cfg_engine_map_s1[i] & {STRIP_INDEX_W{sweep_engine_slot_s1[i]}};
+  // The map copy rotates once per swept slot, so its head is the index of
+  // the slot in the sweep and the select starts from a register. A sweep
+  // always runs all eight slots, which brings the ring back to slot 0 for
+  // the next crossing and for a load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SLOTS_PER_ENGINE; i++) begin
+        map_ring_q[i] <= STRIP_INDEX_W'(SLOTS_PER_ENGINE * ENGINE + i);
+      end
+    end else if (ctl_engine_load_map) begin
+      map_ring_q <= csr_engine_map;
+    end else if (valid_s1) begin
+      map_ring_q <= {map_ring_q[0], map_ring_q[SLOTS_PER_ENGINE-1:1]};
     end
   end
 
+  assign map_index_s1 = map_ring_q[0];
+
+  // strip select
   always_comb begin
     strip_s1 = '0;
     if (map_index_s1 < STRIP_INDEX_W'(NUM_STRIPS)) begin
@@ -109,27 +127,33 @@ module gt_tpg_engine
     end
   end
 
-  // tap products
+  // Each tap product is formed as two partial products, the unsigned low
+  // bits and the signed high bits of the tap, and the pair stage adds them.
   assign operand_s2 = {raw_head_s2.sample, strip_s2.sample};
 
   always_comb begin
     for (int i = 0; i < NUM_TAPS; i++) begin
-      product_s2[i] = PRODUCT_W'(signed'({1'b0, operand_s2[i]})) *
-          PRODUCT_W'(signed'(cfg_engine_taps_s2[i]));
+      part_low_s2[i] = TAP_PART_LOW_W'(operand_s2[i]) *
+          TAP_PART_LOW_W'(cfg_engine_taps_s2[i][TAP_LOW_W-1:0]);
+      part_high_s2[i] = TAP_PART_HIGH_W'(signed'({1'b0, operand_s2[i]})) *
+          TAP_PART_HIGH_W'(signed'(cfg_engine_taps_s2[i][TAP_W-1:TAP_LOW_W]));
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      product_s3 <= product_s2;
-      error_s3   <= error_s2;
+      part_low_s3  <= part_low_s2;
+      part_high_s3 <= part_high_s2;
+      error_s3     <= error_s2;
     end
   end
 
-  // adder tree
+  // tap pairs
   always_comb begin
     for (int i = 0; i < NUM_TAPS / 2; i++) begin
-      pair_s3[i] = PAIR_W'(signed'(product_s3[2*i])) + PAIR_W'(signed'(product_s3[2*i+1]));
+      pair_s3[i] = PAIR_W'(part_low_s3[2*i]) + PAIR_W'(part_low_s3[2*i+1]) +
+          (PAIR_W'(signed'(part_high_s3[2*i])) << TAP_LOW_W) +
+          (PAIR_W'(signed'(part_high_s3[2*i+1])) << TAP_LOW_W);
     end
   end
 

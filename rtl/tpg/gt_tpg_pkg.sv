@@ -2,9 +2,13 @@ package gt_tpg_pkg;
 
   import gt_pkg::*;
 
-  // filter arithmetic
+  // filter arithmetic, each tap product in a low and a high part
   localparam int unsigned RAW_HISTORY = NUM_TAPS - 1;
   localparam int unsigned PRODUCT_W = STRIP_W + TAP_W;
+  localparam int unsigned TAP_LOW_W = TAP_W / 2;
+  localparam int unsigned TAP_HIGH_W = TAP_W - TAP_LOW_W;
+  localparam int unsigned TAP_PART_LOW_W = STRIP_W + TAP_LOW_W;
+  localparam int unsigned TAP_PART_HIGH_W = STRIP_W + TAP_HIGH_W + 1;
   localparam int unsigned PAIR_W = PRODUCT_W + 1;
   localparam int unsigned FIR_SUM_W = PRODUCT_W + 3;
   localparam int unsigned ERROR_COUNT_W = $clog2(ERROR_HOLD_XINGS);
@@ -12,10 +16,22 @@ package gt_tpg_pkg;
   // tower arithmetic
   localparam int unsigned TOWER_SUM_W = ET_W + 3;
   localparam int unsigned STRIP_PAIR_W = FILT_W + 1;
+
+  // fine grain, ratio times Et in parts of both
   localparam int unsigned FG_SCALED_W = RATIO_W + ET_W;
   localparam int unsigned FG_BEST_SCALE = 8;
+  localparam int unsigned ET_PART_W = 8;
+  localparam int unsigned ET_PARTS = ET_W / ET_PART_W;
+  localparam int unsigned RATIO_PART_W = 4;
+  localparam int unsigned RATIO_PARTS = RATIO_W / RATIO_PART_W;
+  localparam int unsigned FG_PART_W = ET_PART_W + RATIO_PART_W;
+
+  // compression, offset times slope in parts of both
   localparam int unsigned CMP_PRODUCT_W = ET_W + SLOPE_W;
   localparam int unsigned CMP_SUM_W = CMP_PRODUCT_W - SLOPE_FRAC + 1;
+  localparam int unsigned SLOPE_PART_W = 4;
+  localparam int unsigned SLOPE_PARTS = SLOPE_W / SLOPE_PART_W;
+  localparam int unsigned CMP_PART_W = ET_PART_W + SLOPE_PART_W;
 
   // raw strip and its link flag, as held for the sweep
   typedef struct packed {
@@ -48,6 +64,13 @@ package gt_tpg_pkg;
     logic last;
     logic bc0_tag;
   } gt_tpg_slot_ctl_t;
+
+  // adjacent slot pairs of a tower, and whether the first pair of the two
+  // around slot 1 and of the two around slot 3 is the larger
+  typedef struct packed {
+    logic [1:0]                                   first_larger;
+    logic [SLOTS_PER_TOWER-2:0][STRIP_PAIR_W-1:0] adjacent;
+  } gt_tpg_fg_pairs_t;
 
   // fine-grain stage copy
   typedef struct packed {

@@ -2,59 +2,21 @@ module gt_tpg_cfg_chk
   import gt_pkg::*;
   import gt_tpg_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 ctl_cfg_load_map,
-    input logic                                                 ctl_cfg_load_taps,
-    input logic                                                 ctl_cfg_load_shift,
-    input logic                                                 ctl_cfg_load_tower,
-    input logic           [  NUM_STRIPS-1:0][STRIP_INDEX_W-1:0] cfg_engine_map,
-    input logic           [    NUM_TAPS-1:0][        TAP_W-1:0] cfg_engine_taps,
-    input logic           [     SHIFT_W-1:0]                    cfg_engine_shift,
-    input gt_tpg_fg_cfg_t                                       cfg_fg_settings,
-    input gt_segment_t    [NUM_SEGMENTS-1:0]                    cfg_compress_segment
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         ctl_cfg_load_taps,
+    input logic                                         ctl_cfg_load_shift,
+    input logic                                         ctl_cfg_load_tower,
+    input logic           [    NUM_TAPS-1:0][TAP_W-1:0] cfg_engine_taps,
+    input logic           [     SHIFT_W-1:0]            cfg_engine_shift,
+    input gt_tpg_fg_cfg_t                               cfg_fg_settings,
+    input gt_segment_t    [NUM_SEGMENTS-1:0]            cfg_compress_segment
 );
-
-  localparam int unsigned TowerDelay = 13;
 
   bit started_q;
   always_ff @(posedge clk) started_q <= 1'b1;
 
-  logic [TowerDelay:1] map_load_delay_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_load_delay_q <= '0;
-    end else begin
-      map_load_delay_q <= {map_load_delay_q[TowerDelay-1:1], ctl_cfg_load_map};
-    end
-  end
-
-  // every stage swaps for the same crossing, as it reaches the stage
-  swap_follows_crossing_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_cfg_load_map |-> ##1 ctl_cfg_load_taps ##3 ctl_cfg_load_shift ##9 ctl_cfg_load_tower);
-
-  taps_after_map_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_cfg_load_taps |-> map_load_delay_q[1]);
-
-  shift_after_map_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_cfg_load_shift |-> map_load_delay_q[4]);
-
-  tower_after_map_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_cfg_load_tower |-> map_load_delay_q[TowerDelay]);
-
   // copies change only when loaded
-  map_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
-      rst_n
-  ) && !$past(
-      ctl_cfg_load_map
-  ) |-> $stable(
-      cfg_engine_map
-  ));
-
   taps_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
       rst_n
@@ -87,11 +49,9 @@ endmodule
 bind gt_tpg_cfg gt_tpg_cfg_chk u_gt_tpg_cfg_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .ctl_cfg_load_map    (ctl_cfg_load_map),
     .ctl_cfg_load_taps   (ctl_cfg_load_taps),
     .ctl_cfg_load_shift  (ctl_cfg_load_shift),
     .ctl_cfg_load_tower  (ctl_cfg_load_tower),
-    .cfg_engine_map      (cfg_engine_map),
     .cfg_engine_taps     (cfg_engine_taps),
     .cfg_engine_shift    (cfg_engine_shift),
     .cfg_fg_settings     (cfg_fg_settings),

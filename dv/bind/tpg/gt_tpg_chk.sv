@@ -7,6 +7,10 @@ module gt_tpg_chk
     input gt_xing_tag_t                        tag_s0,
     input logic                                accept_s0,
     input logic         [SLOTS_PER_ENGINE-1:0] sweep_slot_s1,
+    input logic                                load_map_s0,
+    input logic                                load_taps_s1,
+    input logic                                load_shift_s4,
+    input logic                                load_tower_s6,
     input gt_tower_et_t                        tpg_et,
     input logic                                tpg_et_valid,
     input gt_prim_t                            tpg_prim,
@@ -14,7 +18,8 @@ module gt_tpg_chk
 );
 
   localparam int unsigned EtLatency = 14;
-  localparam int unsigned PrimLatency = 18;
+  localparam int unsigned PrimLatency = 19;
+  localparam int unsigned TowerLoadDelay = 13;
 
   // the first edge can come at time zero, before the inputs are driven
   bit started_q;
@@ -36,6 +41,16 @@ module gt_tpg_chk
     tag_delay_q <= {tag_delay_q[EtLatency-1:1], tag_s0};
   end
 
+  logic [TowerLoadDelay:1] map_load_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_load_delay_q <= '0;
+    end else begin
+      map_load_delay_q <= {map_load_delay_q[TowerLoadDelay-1:1], load_map_s0};
+    end
+  end
+
   logic [NUM_TOWERS-1:0] et_nonzero;
   always_comb begin
     for (int t = 0; t < NUM_TOWERS; t++) begin
@@ -55,6 +70,21 @@ module gt_tpg_chk
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
       {bxa_tpg_valid, tpg_et_valid, tpg_prim_valid}
   ));
+
+  // every stage swaps its copy for the same crossing, as it reaches the stage
+  swap_follows_crossing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_map_s0 |-> ##1 load_taps_s1 ##3 load_shift_s4 ##9 load_tower_s6);
+
+  taps_after_map_a :
+  assert property (@(posedge clk) disable iff (!rst_n) load_taps_s1 |-> map_load_delay_q[1]);
+
+  shift_after_map_a :
+  assert property (@(posedge clk) disable iff (!rst_n) load_shift_s4 |-> map_load_delay_q[4]);
+
+  tower_after_map_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_tower_s6 |-> map_load_delay_q[TowerLoadDelay]);
 
   // fixed latency
   et_latency_a :
@@ -111,6 +141,10 @@ bind gt_tpg gt_tpg_chk u_gt_tpg_chk (
     .tag_s0        (tag_s0),
     .accept_s0     (accept_s0),
     .sweep_slot_s1 (sweep_slot_s1),
+    .load_map_s0   (load_map_s0),
+    .load_taps_s1  (load_taps_s1),
+    .load_shift_s4 (load_shift_s4),
+    .load_tower_s6 (load_tower_s6),
     .tpg_et        (tpg_et),
     .tpg_et_valid  (tpg_et_valid),
     .tpg_prim      (tpg_prim),
