@@ -15,8 +15,8 @@ module gt_tet
 
   localparam int unsigned TowersPerQuadrant = NUM_TOWERS / NUM_QUADRANTS;
   localparam int unsigned QuadrantCols = NUM_COLS / 2;
-  localparam int unsigned PartialsPerQuadrant = 2;
-  localparam int unsigned PartialW = ET_W + 2;
+  localparam int unsigned PairsPerQuadrant = TowersPerQuadrant / 2;
+  localparam int unsigned PairW = ET_W + 1;
   localparam int unsigned RawTotalW = QSUM_W + 2;
   localparam int unsigned DiffW = OFFSET_W + 1;
   localparam logic [TSUM_W-1:0] TotalMax = '1;
@@ -35,38 +35,36 @@ module gt_tet
     return row * NUM_COLS + col;
   endfunction
 
-  logic                                                                    valid_s1_q;
-  logic                                                                    valid_s2_q;
-  logic                                                                    valid_s3_q;
-  logic                                                                    valid_s4_q;
-  logic                                                                    valid_s5_q;
+  logic                                                              valid_s1_q;
+  logic                                                              valid_s2_q;
+  logic                                                              valid_s3_q;
+  logic                                                              valid_s4_q;
+  logic                                                              valid_s5_q;
 
-  gt_xing_tag_t                                                            tag_s1_q;
-  gt_xing_tag_t                                                            tag_s2_q;
-  gt_xing_tag_t                                                            tag_s3_q;
-  gt_xing_tag_t                                                            tag_s4_q;
+  gt_xing_tag_t                                                      tag_s1_q;
+  gt_xing_tag_t                                                      tag_s2_q;
+  gt_xing_tag_t                                                      tag_s3_q;
+  gt_xing_tag_t                                                      tag_s4_q;
 
-  logic         [NUM_QUADRANTS-1:0][PartialsPerQuadrant-1:0][PartialW-1:0] partial_s1_d;
-  logic         [NUM_QUADRANTS-1:0][PartialsPerQuadrant-1:0][PartialW-1:0] partial_s1_q;
-  logic         [NUM_QUADRANTS-1:0][             QSUM_W-1:0]               quadrant_s2_q;
-  logic         [NUM_QUADRANTS-1:0][             QSUM_W-1:0]               quadrant_s3_q;
-  logic         [NUM_QUADRANTS-1:0][             QSUM_W-1:0]               quadrant_s4_q;
-  logic         [    RawTotalW-1:0]                                        raw_total_s3_q;
+  logic         [NUM_QUADRANTS-1:0][PairsPerQuadrant-1:0][PairW-1:0] pair_s1_d;
+  logic         [NUM_QUADRANTS-1:0][PairsPerQuadrant-1:0][PairW-1:0] pair_s1_q;
+  logic         [NUM_QUADRANTS-1:0][          QSUM_W-1:0]            quadrant_s2_d;
+  logic         [NUM_QUADRANTS-1:0][          QSUM_W-1:0]            quadrant_s2_q;
+  logic         [NUM_QUADRANTS-1:0][          QSUM_W-1:0]            quadrant_s3_q;
+  logic         [NUM_QUADRANTS-1:0][          QSUM_W-1:0]            quadrant_s4_q;
+  logic         [    RawTotalW-1:0]                                  raw_total_s3_q;
 
-  logic         [     OFFSET_W-1:0]                                        offset_q;
-  logic         [     OFFSET_W-1:0]                                        offset_s3;
-  logic         [        DiffW-1:0]                                        diff_s3;
-  logic         [       TSUM_W-1:0]                                        total_s3;
-  logic         [       TSUM_W-1:0]                                        total_s4_q;
+  logic         [     OFFSET_W-1:0]                                  offset_q;
+  logic         [        DiffW-1:0]                                  diff_s3;
+  logic         [       TSUM_W-1:0]                                  total_s3;
+  logic         [       TSUM_W-1:0]                                  total_s4_q;
 
-  logic         [       TSUM_W-1:0]                                        window_min_q;
-  logic         [       TSUM_W-1:0]                                        window_max_q;
-  logic         [       TSUM_W-1:0]                                        window_min_s4;
-  logic         [       TSUM_W-1:0]                                        window_max_s4;
-  logic                                                                    offset_load_s3;
-  logic                                                                    window_load_s4;
+  logic         [       TSUM_W-1:0]                                  window_min_q;
+  logic         [       TSUM_W-1:0]                                  window_max_q;
+  logic                                                              offset_load_s2;
+  logic                                                              window_load_s3;
 
-  gt_sums_t                                                                sums_s5_q;
+  gt_sums_t                                                          sums_s5_q;
 
   // valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,33 +83,38 @@ module gt_tet
     end
   end
 
-  // four-tower partial sums
+  // Two-tower sums first. The energies reach many readers in the primitive
+  // generator, so only a short add follows them here.
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUADRANTS; q++) begin
-      for (int unsigned p = 0; p < PartialsPerQuadrant; p++) begin
-        partial_s1_d[q][p] = '0;
-        for (int unsigned m = 0; m < TowersPerQuadrant / PartialsPerQuadrant; m++) begin
-          partial_s1_d[q][p] += PartialW
-              '(tpg_tet_et.et[quadrant_tower(q, p*(TowersPerQuadrant/PartialsPerQuadrant)+m)]);
-        end
+      for (int unsigned p = 0; p < PairsPerQuadrant; p++) begin
+        pair_s1_d[q][p] = PairW'(tpg_tet_et.et[quadrant_tower(q, 2*p)]) +
+            PairW'(tpg_tet_et.et[quadrant_tower(q, 2*p+1)]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (tpg_tet_valid) begin
-      partial_s1_q <= partial_s1_d;
-      tag_s1_q     <= tpg_tet_et.tag;
+      pair_s1_q <= pair_s1_d;
+      tag_s1_q  <= tpg_tet_et.tag;
     end
   end
 
   // quadrant sums
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUADRANTS; q++) begin
+      quadrant_s2_d[q] = '0;
+      for (int unsigned p = 0; p < PairsPerQuadrant; p++) begin
+        quadrant_s2_d[q] += QSUM_W'(pair_s1_q[q][p]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      for (int unsigned q = 0; q < NUM_QUADRANTS; q++) begin
-        quadrant_s2_q[q] <= QSUM_W'(partial_s1_q[q][0]) + QSUM_W'(partial_s1_q[q][1]);
-      end
-      tag_s2_q <= tag_s1_q;
+      quadrant_s2_q <= quadrant_s2_d;
+      tag_s2_q      <= tag_s1_q;
     end
   end
 
@@ -125,10 +128,15 @@ module gt_tet
     end
   end
 
+  // The offset and window copies are loaded as the tagged crossing enters
+  // the stage before the one that uses them, so no select sits in front of
+  // the subtract and the compares. The crossing ahead of it has already
+  // left the using stage by then.
+  assign offset_load_s2 = valid_s2_q && tag_s2_q.bc0_tag;
+  assign window_load_s3 = valid_s3_q && tag_s3_q.bc0_tag;
+
   // offset and clamp
-  assign offset_load_s3 = valid_s3_q && tag_s3_q.bc0_tag;
-  assign offset_s3 = offset_load_s3 ? csr_tet_cfg.offset : offset_q;
-  assign diff_s3 = DiffW'(raw_total_s3_q) - DiffW'($signed(offset_s3));
+  assign diff_s3 = DiffW'(raw_total_s3_q) - DiffW'($signed(offset_q));
 
   always_comb begin
     if (diff_s3[DiffW-1]) begin
@@ -143,7 +151,7 @@ module gt_tet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= OffsetReset;
-    end else if (offset_load_s3) begin
+    end else if (offset_load_s2) begin
       offset_q <= csr_tet_cfg.offset;
     end
   end
@@ -157,15 +165,11 @@ module gt_tet
   end
 
   // window bits
-  assign window_load_s4 = valid_s4_q && tag_s4_q.bc0_tag;
-  assign window_min_s4  = window_load_s4 ? csr_tet_cfg.window_min : window_min_q;
-  assign window_max_s4  = window_load_s4 ? csr_tet_cfg.window_max : window_max_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_min_q <= WindowMinReset;
       window_max_q <= WindowMaxReset;
-    end else if (window_load_s4) begin
+    end else if (window_load_s3) begin
       window_min_q <= csr_tet_cfg.window_min;
       window_max_q <= csr_tet_cfg.window_max;
     end
@@ -176,9 +180,9 @@ module gt_tet
       sums_s5_q.tag       <= tag_s4_q;
       sums_s5_q.quadrant  <= quadrant_s4_q;
       sums_s5_q.total     <= total_s4_q;
-      sums_s5_q.above_min <= total_s4_q > window_min_s4;
-      sums_s5_q.above_max <= total_s4_q > window_max_s4;
-      sums_s5_q.in_window <= (total_s4_q > window_min_s4) && !(total_s4_q > window_max_s4);
+      sums_s5_q.above_min <= total_s4_q > window_min_q;
+      sums_s5_q.above_max <= total_s4_q > window_max_q;
+      sums_s5_q.in_window <= (total_s4_q > window_min_q) && !(total_s4_q > window_max_q);
     end
   end
 

@@ -105,8 +105,8 @@ bind gt_tet gt_tet_chk u_gt_tet_chk (
     .tpg_tet_valid (tpg_tet_valid),
     .tet_sums      (tet_sums),
     .tet_sums_valid(tet_sums_valid),
-    .offset_load   (offset_load_s3),
-    .window_load   (window_load_s4),
+    .offset_load   (offset_load_s2),
+    .window_load   (window_load_s3),
     .offset_q      (offset_q),
     .window_min_q  (window_min_q),
     .window_max_q  (window_max_q)
