@@ -78,19 +78,25 @@ Cycle numbers count from the capture cycle ``C`` of a crossing.
    * - tower Et and error bits out of gt_tpg
      - C + 16
    * - primitives out of gt_tpg
-     - C + 20
+     - C + 21
    * - halo out words
      - C + 18
    * - sums and window bits out of gt_tet
      - C + 21
+   * - snapshot of primitives and sums in gt_ttx
+     - C + 27
    * - first trigger output word
      - C + 30
    * - selective-readout flags at the halo deadline ``D``
      - C + 21 + 8 D
 
-Each FIR engine handles one slot per cycle. The strip map select, the six products, two adder levels and the shift, clamp and peak compare take one cycle each, so slot ``j`` of a crossing leaves the engine at ``C + 7 + j``. The tower sums follow the last slot. Compression takes four stages and the fine-grain compare runs beside it.
+Each FIR engine handles one slot per cycle. The strip map select, the tap products, the sums of tap pairs, the total, and the shift, clamp and peak compare take one cycle each, so slot ``j`` of a crossing leaves the engine at ``C + 7 + j``. Each tap product is formed as two partial products of the low and high bits of the tap, which the pair stage adds. The engine's copy of the strip map is a ring that rotates with the sweep, so the strip select starts from a register. The tower sums follow the last slot.
 
-Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings.
+Compression takes five stages: the compare with every segment start and the choice of segment, the segment select and offset, the partial products of each byte of the offset with each nibble of the slope, their sum, and the base with saturation. The fine-grain bit takes three stages beside it: the partial products of each byte of Et with each nibble of the ratio, their sum together with the best pair, and the compare. The tower stage forms the four adjacent pairs and which pair of each overlapping two is larger, and the fine-grain stage picks the best. The total energy adds pairs of towers, then the quadrants, the total, the offset and the window bits, one stage each.
+
+gt_ttx takes the newest primitives and sums at ``C + 27``, so both must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, now five cycles on both. A stage added to gt_tpg or gt_tet takes one cycle of the pad, and the first output word stays at ``C + 30``.
+
+Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings. The offset and window copies of gt_tet are loaded one stage earlier, as the tagged crossing enters the stage before their use, to keep a select out of the subtract and the compares. The crossing ahead has left the using stage by then, so the effect is the same.
 
 Readout path
 ------------
