@@ -20,9 +20,9 @@ An L1A first takes the next event number. It then becomes one of three kinds of 
    * - no slot is free, or the throttle is BUSY or higher
      - empty
      - an L1A FIFO entry
-   * - the L1A FIFO is full
+   * - the L1A FIFO is full, or an earlier L1A was lost since the last resync
      - lost
-     - one count in the lost count beside the newest entry, and the state goes to FULL
+     - a place in the newest run after every L1A FIFO entry, and the state is FULL until the next resync
 
 A normal event broadcasts its slot index, event number and bunch to every gt_rin, which opens that slot. Slots are allocated and released in ring order. The filter decides events in ring order, one at a time, and its decisions enter a queue in event order that the output handler reads. The fill of the L1A FIFO that decides whether an L1A is lost is the fill at the start of the cycle, after any resync of that cycle and before the output handler's pop in the same cycle.
 
@@ -136,7 +136,7 @@ Lost and flushed events have no L1A FIFO entry, so their event numbers are kept 
      - Run queue action
    * - L1A with no resync or event-counter reset since the previous L1A
      - the count of the newest run is incremented
-   * - first L1A after reset, resync or event-counter reset
+   * - first L1A after reset, a resync or an event-counter reset that was not deferred, or an L1A that finds no L1A pending
      - a new run is started with this L1A
    * - resync
      - every run is marked flushed
@@ -164,7 +164,7 @@ A resync clears the readout path and restarts the event numbers.
 * The next event number is 0.
 * The fragment in transmission keeps its place. The beat that is presented stays unchanged until it is taken, as AXI4-Stream requires, and a trailer marked truncated follows it. A fragment whose trailer is already presented ends normally.
 
-An event-counter reset sets the next event number to 0 and makes the next L1A start a new run. It changes nothing else.
+An event-counter reset sets the next event number to 0 and makes the next L1A start a new run. It changes nothing else. After a lost L1A it is deferred to the next resync, which zeroes the number anyway, so the lost L1As that follow it are numbered on from the ones before it and stay in the same run.
 
 Within one cycle the following order applies.
 
@@ -228,42 +228,53 @@ The protocol is checked as two models, because one model of every unit did not f
 
 The two models meet at the decision queue and the block FIFOs. The message model proves that decisions arrive in event order, that blocks are published only for passed events and in event order, and that every normal event is eventually decided and has its blocks complete. The output model assumes exactly this of the slot side.
 
+The output model runs at two sizes. ``event_output`` has several slots, L1A FIFO entries and L1As per run, and a run queue of 2. ``event_output_deep`` is the same source with the run queue of the design, 16 runs, which the make target produces by changing the constants. To stay within five minutes it has one slot, runs of one L1A and BUSY from the first L1A FIFO entry, so that at most one normal event waits, at the head of the FIFO.
+
 .. list-table::
    :header-rows: 1
 
    * - Size
      - event_protocol
      - event_output
+     - event_output_deep
    * - links, each with its own builder
      - 2
+     - not modeled
      - not modeled
    * - slots
      - 3
      - 3
+     - 1
    * - L1A FIFO entries
      - not modeled
      - 4, BUSY from 3
+     - 16, BUSY from 1
    * - run queue entries
      - not modeled
      - 2
+     - 16
    * - L1As in flight
      - 4 with a packet or fragment outstanding
      - 6 without an accepted fragment header
+     - 17 without an accepted fragment header
    * - L1As between two resets of the event number
      - not modeled, events are matched by identity
-     - 3
+     - 3, and 2 more lost
+     - 1, and 1 more lost
 
 The properties checked are the following.
 
-* Every L1A gives exactly one fragment, in order, with its own event number, and the pending L1As always equal the events held in the run queue and the fragment register.
+* Every L1A gives exactly one fragment, in order, and the pending L1As always equal the events held in the run queue and the fragment register.
+* Every fragment carries its own L1A's event number, except a lost or flushed fragment marked renumbered. A fragment selected before a merge carries no mark and its own number.
+* The unflushed runs hold exactly the L1A FIFO entries and the lost L1As, lost L1As occur only after a loss since the last resync, flushed runs precede unflushed ones, and every run but the oldest starts at event 0.
 * A slot is owned by at most one event, a free slot is free in every derandomizer, and a link writes only the slot it fills.
 * Blocks wait in event order and only for passed events, and a normal fragment takes the blocks of its own event.
 * The presented beat does not change under backpressure.
 * Nothing deadlocks. In every state that has not drained, a drain step is possible without further fast commands: a packet, a timeout, a decision, a block or a fragment in the message model, and a cycle with a ready output and the slot side answering in the output model. In the output model every such cycle also lowers a measure of the outstanding work, so draining always ends. In the message model this follows from the rules and is not checked, because each drain step moves a front end, a link, the filter, a builder or the output handler forward and only an L1A or a resync moves one back.
 
-Cover points show that the models reach all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held, lost, reject, flushed and truncated fragments, a renumbered fragment, flush runs of two resyncs, and lost L1As on both sides of an event-counter reset.
+Cover points show that the message model reaches all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held and a packet in progress into a younger slot. Both sizes of the output model reach lost, reject, flushed and truncated fragments, a lost fragment after the L1A FIFO has drained, flush runs of two resyncs, a lost L1A after an event-counter reset with the L1A FIFO full, a full run queue with every L1A FIFO entry in use, a merge of flushed runs, a join of the newest unflushed run, a renumbered empty fragment, and renumbered lost and flushed fragments whose numbers are not their own.
 
-Results of ``make -C model``, which took 71 s in all on an 8-core machine that other jobs were loading to a load average of about 18:
+Results of ``make model``, which took 4 min 21 s in all on an 8-core machine that other jobs were loading to a load average of about 25:
 
 .. list-table::
    :header-rows: 1
@@ -276,24 +287,31 @@ Results of ``make -C model``, which took 71 s in all on an 8-core machine that o
    * - event_protocol
      - 783,765
      - 7,302,975
-     - 25 s
+     - 89 s
      - no error, every cover point reached
    * - event_output
-     - 531,061
-     - 6,994,928
-     - 31 s
+     - 618,073
+     - 9,006,886
+     - 73 s
+     - no error, every cover point reached
+   * - event_output_deep
+     - 347,598
+     - 5,124,168
+     - 81 s
      - no error, every cover point reached
 
-The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. A single run of event_protocol with 5 L1As in flight explored 3,664,941 states in 54 s, using 405 s of processor time, without an error. That size is not kept in the make target, because it can exceed five minutes on a loaded machine.
+The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. A single run of event_protocol with 5 L1As in flight explored 3,664,941 states in 54 s, using 405 s of processor time, without an error. That size is not kept in the make target, because it can exceed five minutes on a loaded machine. For the same reason ``event_output_deep`` keeps runs of one L1A: with runs of two L1As and an L1A FIFO of 2, an earlier version of it had not finished after 4 min at a load average of about 20.
 
 What the models leave out
 -------------------------
 
 * The data. Samples, zero suppression, sums, CRC values and block contents are not modeled. A corrupted event number with a good CRC that matches a younger open slot closes the own slot as missing and fills the younger slot with the wrong data. The protocol stays in step, but the data error is not detected.
-* The event number and bunch of a packet. The message model matches a packet on its event, assuming that no two events in flight share both event number and bunch. The wrap of the 24-bit event number is not modeled.
+* The event number and bunch of a packet. The message model matches a packet on its event, assuming that no two events in flight share both event number and bunch. In the output model event numbers wrap one above the largest number that an L1A can take (6, and 3 at the deep size), so only the numbers of renumbered fragments ever wrap, as they do at ``2**24`` in the design.
 * The kind of a bad close. Missing, timed-out, CRC and length errors behave the same in the protocol and are modeled as one bad state. Only the per-link status in the block header differs.
 * Builder timing. Abort and skip are the same step, a builder owns one link, blocks have no length, and a block FIFO never fills, so the stall at 1,024 beats is not modeled. A slot is released in the same step as its last pass or decision.
-* In the output model, the slot side is reduced to decisions and block completions in event order, the slots in use are counted from undecided and unfinished passed events, and the throttle is BUSY only from L1A FIFO fill, FULL and the run queue. A fast command may arrive in any cycle, not only once per crossing, which includes every real timing. A normal fragment has one body beat.
+* In the output model, the slot side is reduced to decisions and block completions in event order, and the slots in use are counted from undecided and unfinished passed events. The throttle is BUSY only from the L1A FIFO fill, and FULL from a loss or a full run queue. WARNING, the other occupancies and the hysteresis of the levels are not modeled. A fast command may arrive in any cycle, not only once per crossing, which includes every real timing. A normal fragment has one body beat.
+* The ``RUN_MERGES`` counter and its interrupt, and the window of 8 cycles in which a fragment may or may not carry the mark. The model reads the mark when it selects a fragment, before the L1A of the same cycle, and checks that a fragment without the mark carries its own number.
+* The deep size leaves out runs of more than one L1A, more than one normal event in the L1A FIFO and more than one lost L1A after the first, which the smaller size covers with a run queue of 2.
 * Orbit, BC0, out-of-sync and the latency buffer read.
 
 Counterexamples
@@ -321,6 +339,8 @@ Each counterexample below is to be an RTL test. The stimulus is given at the mod
      - The run queue overflowed with an almost empty L1A FIFO, because each resync frees the FIFO but keeps a flushed run.
      - As for counterexample 2.
 
+Counterexample 2 was found while a lost L1A could still start a run after an event-counter reset. Now that the reset is deferred after a loss, the same overflow needs 16 event-counter resets, each followed by an L1A that takes an L1A FIFO entry, which the 64-entry FIFO of the design allows. With the rules stated above, neither size of the output model found a counterexample.
+
 Each of the following rules was removed from a model once, and the model then failed with the stated property. These sequences are RTL tests of the rules.
 
 .. list-table::
@@ -344,19 +364,15 @@ Each of the following rules was removed from a model once, and the model then fa
    * - an event-counter reset ends the newest run
      - L1A, then event-counter reset with L1A, with tready low
      - the L1A FIFO and the run queue disagree on the event number
-   * - a resync clears the lost count that the output handler has taken over
-     - the L1A FIFO filled with tready low and one more L1A lost, the entry that carries the lost count selected, then a resync before the lost fragment
-     - the unflushed runs no longer cover the L1A FIFO and lost counts
+   * - a resync clears the lost L1As
+     - the L1A FIFO filled with tready low, one more L1A lost, then a resync
+     - the unflushed runs no longer cover the L1A FIFO and the lost L1As
+   * - a join marks the newest run renumbered
+     - with tready low, L1A, then event-counter reset with L1A until the run queue is full and once more, then the output released
+     - the L1A FIFO and the run queue disagree on the event number
+   * - a merge marks the merged run renumbered
+     - with tready low, two L1As, event-counter reset with L1A until the run queue is full, one more L1A, then resync with L1A, then the output released
+     - a flushed fragment carries another event number without the mark
    * - a reject fragment waits for no block
      - a rejected normal event at the head of the L1A FIFO with a ready output
      - the pending events did not drain
-
-Differences from the RTL
-------------------------
-
-The RTL of gt_l1b follows :doc:`interface`, which is stricter than the rules above in the following points. The output model has not been rerun with these rules.
-
-* After one lost L1A, every L1A is lost until the next resync. The models lose an L1A only while the L1A FIFO is full.
-* While the throttle is FULL an event-counter reset is deferred to the next resync. Lost fragments after such a reset keep numbers that continue from before it, while the front ends restart at 0, and nothing in the fragment flags this.
-* Lost events are held in the run queue after the FIFO entries, rather than as a lost count beside the newest entry.
-* Taking an L1A FIFO entry rebases the first number of the oldest run on the entry's own number.

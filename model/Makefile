@@ -5,7 +5,10 @@ LDLIBS ?= -lpthread
 TIME_LIMIT ?= 300
 BUILD ?= build
 
-MODELS := event_protocol event_output
+MODELS := event_protocol event_output event_output_deep
+
+# the output model again with the run queue of the design, one slot and runs of one L1A
+DEEP_SIZES := SLOTS=1 L1A_DEPTH=16 BUSY_LEVEL=1 RUN_DEPTH=16 RUN_LENGTH=1 LOST_LENGTH=1 PENDING=17
 
 .PHONY: all clean
 .SECONDARY:
@@ -17,6 +20,18 @@ $(BUILD):
 
 $(BUILD)/%.c: %.m | $(BUILD)
 	$(RUMUR) --deadlock-detection off --output $@ $<
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) --deadlock-detection off --output $@ $<
+
+$(BUILD)/event_output_deep.m: event_output.m | $(BUILD)
+	cp $< $@.part
+	@set -e; for size in $(DEEP_SIZES); do \
+	  name=$${size%=*}; \
+	  grep -q "^  $$name: " $@.part || { echo "event_output.m has no constant $$name"; exit 1; }; \
+	  sed -i "s/^  $$name: .*/  $$name: $${size#*=};/" $@.part; \
+	done
+	mv $@.part $@
 
 $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)

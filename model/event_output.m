@@ -5,12 +5,15 @@ const
   BUSY_LEVEL: 3;
   RUN_DEPTH: 2;
   RUN_LENGTH: 3;
+  LOST_LENGTH: 2;
   PENDING: 6;
+
+  -- event numbers wrap here, at 2**24 in the design, and an exact number never reaches it
+  EVN_WRAP: RUN_LENGTH + LOST_LENGTH + 1;
 
 type
   evn_t: 0..RUN_LENGTH-1;
-  next_evn_t: 0..RUN_LENGTH;
-  run_evn_t: 0..RUN_LENGTH+PENDING;
+  run_evn_t: 0..EVN_WRAP-1;
   fifo_index_t: 0..L1A_DEPTH-1;
   fifo_count_t: 0..L1A_DEPTH;
   run_index_t: 0..RUN_DEPTH-1;
@@ -32,7 +35,6 @@ type
   entry_t: record
     kind: event_kind_t;
     evn: evn_t;
-    lost: pending_count_t;
     decision: decision_t;
     blocks: boolean;
   end;
@@ -48,27 +50,29 @@ type
     beat: beat_t;
     kind: fragment_t;
     evn: run_evn_t;
+    renumbered: boolean;
   end;
 
   chip_t: record
-    next_evn: next_evn_t;
-    full_lost: boolean;
+    next_evn: run_evn_t;
+    lost_since_resync: boolean;
     fifo: array [fifo_index_t] of entry_t;
     fifo_count: fifo_count_t;
+    -- lost L1As, which all come after the newest entry
+    lost: pending_count_t;
     runs: array [run_index_t] of run_t;
     run_count: run_count_t;
     run_open: boolean;
-    out_lost: pending_count_t;
 
     -- fragment register of the output handler
     beat: beat_t;
     kind: fragment_t;
     evn: run_evn_t;
-    numbered: boolean;
+    renumbered: boolean;
     truncate: boolean;
 
     -- event numbers of L1As whose fragment header has not been accepted
-    ghost: array [pending_index_t] of evn_t;
+    ghost: array [pending_index_t] of run_evn_t;
     ghost_count: pending_count_t;
   end;
 
@@ -77,7 +81,7 @@ var
 
 -- helpers
 
-function slots_in_use(c: chip_t): fifo_count_t;
+function slots_in_use(var c: chip_t): fifo_count_t;
 var total: fifo_count_t;
 begin
   total := 0;
@@ -94,12 +98,17 @@ begin
   return total;
 end;
 
-function throttle_busy(c: chip_t): boolean;
+function throttle_full(var c: chip_t): boolean;
 begin
-  return c.full_lost | c.run_count = RUN_DEPTH | c.fifo_count >= BUSY_LEVEL;
+  return c.lost_since_resync | c.run_count = RUN_DEPTH;
 end;
 
-function first_undecided(c: chip_t): fifo_count_t;
+function throttle_busy(var c: chip_t): boolean;
+begin
+  return throttle_full(c) | c.fifo_count >= BUSY_LEVEL;
+end;
+
+function first_undecided(var c: chip_t): fifo_count_t;
 begin
   for i: fifo_index_t do
     if i < c.fifo_count then
@@ -111,7 +120,7 @@ begin
   return c.fifo_count;
 end;
 
-function first_building(c: chip_t): fifo_count_t;
+function first_building(var c: chip_t): fifo_count_t;
 begin
   for i: fifo_index_t do
     if i < c.fifo_count then
@@ -124,16 +133,19 @@ begin
   return c.fifo_count;
 end;
 
-function can_select(c: chip_t): boolean;
+function can_select(var c: chip_t): boolean;
 begin
   if c.run_count = 0 then
     return false;
   endif;
-  if c.runs[0].flushed | c.out_lost > 0 then
+  if c.runs[0].flushed then
     return true;
   endif;
   if c.fifo_count = 0 then
-    error "unflushed run with no L1A FIFO entry and no lost count";
+    if c.lost = 0 then
+      error "unflushed run with no L1A FIFO entry and no lost L1A";
+    endif;
+    return true;
   endif;
   if c.fifo[0].kind = EVENT_EMPTY then
     return true;
@@ -148,21 +160,23 @@ begin
   endswitch;
 end;
 
-function beat_view(c: chip_t): beat_view_t;
+function beat_view(var c: chip_t): beat_view_t;
 var view: beat_view_t;
 begin
   view.beat := c.beat;
   if c.beat = BEAT_NONE then
     undefine view.kind;
     undefine view.evn;
+    undefine view.renumbered;
   else
     view.kind := c.kind;
     view.evn := c.evn;
+    view.renumbered := c.renumbered;
   endif;
   return view;
 end;
 
-function pending_in_runs(c: chip_t): 0..RUN_DEPTH*PENDING;
+function pending_in_runs(var c: chip_t): 0..RUN_DEPTH*PENDING;
 var total: 0..RUN_DEPTH*PENDING;
 begin
   total := 0;
@@ -174,7 +188,7 @@ begin
   return total;
 end;
 
-function pending_unflushed(c: chip_t): 0..RUN_DEPTH*PENDING;
+function pending_unflushed(var c: chip_t): 0..RUN_DEPTH*PENDING;
 var total: 0..RUN_DEPTH*PENDING;
 begin
   total := 0;
@@ -188,26 +202,24 @@ begin
   return total;
 end;
 
-function pending_in_fifo(c: chip_t): 0..L1A_DEPTH*(PENDING+1)+PENDING;
-var total: 0..L1A_DEPTH*(PENDING+1)+PENDING;
+function is_l1a(command: command_t): boolean;
 begin
-  total := c.out_lost;
-  for i: fifo_index_t do
-    if i < c.fifo_count then
-      total := total + 1 + c.fifo[i].lost;
-    endif;
-  endfor;
-  return total;
+  return command = COMMAND_L1A | command = COMMAND_ECR_L1A
+         | command = COMMAND_RESYNC_L1A;
+end;
+
+function own_number(kind: fragment_t; renumbered: boolean): boolean;
+begin
+  return !renumbered | kind = FRAGMENT_NORMAL | kind = FRAGMENT_EMPTY
+         | kind = FRAGMENT_REJECT;
 end;
 
 -- run queue
 
-procedure run_consume(var c: chip_t);
+procedure run_consume(var c: chip_t; evn: run_evn_t);
 begin
   c.runs[0].count := c.runs[0].count - 1;
-  if !c.runs[0].renumbered then
-    c.runs[0].first := c.runs[0].first + 1;
-  endif;
+  c.runs[0].first := (evn + 1) % EVN_WRAP;
   if c.runs[0].count = 0 then
     for i: run_index_t do
       if i + 1 < c.run_count then
@@ -222,7 +234,7 @@ begin
   endif;
 end;
 
--- a full queue takes no new run, so two runs are merged and lose their numbers
+-- a full queue takes no new run, so two runs become one renumbered run
 procedure run_append(var c: chip_t);
 begin
   if c.run_open then
@@ -261,20 +273,18 @@ end;
 
 procedure select_fragment(var c: chip_t);
 var entry: entry_t;
-    numbered: boolean;
 begin
-  numbered := !c.runs[0].renumbered;
-  c.numbered := numbered;
+  c.renumbered := c.runs[0].renumbered;
   c.truncate := false;
   c.evn := c.runs[0].first;
   if c.runs[0].flushed then
     c.kind := FRAGMENT_FLUSHED;
-  elsif c.out_lost > 0 then
+  elsif c.fifo_count = 0 then
     c.kind := FRAGMENT_LOST;
-    c.out_lost := c.out_lost - 1;
+    c.lost := c.lost - 1;
   else
     entry := c.fifo[0];
-    if numbered & entry.evn != c.runs[0].first then
+    if !c.runs[0].renumbered & entry.evn != c.runs[0].first then
       error "L1A FIFO and run queue disagree on the event number";
     endif;
     for i: fifo_index_t do
@@ -284,9 +294,7 @@ begin
     endfor;
     c.fifo_count := c.fifo_count - 1;
     undefine c.fifo[c.fifo_count];
-    c.out_lost := entry.lost;
     c.evn := entry.evn;
-    c.numbered := true;
     if entry.kind = EVENT_EMPTY then
       c.kind := FRAGMENT_EMPTY;
     elsif entry.decision = DECIDE_REJECT then
@@ -295,7 +303,7 @@ begin
       c.kind := FRAGMENT_NORMAL;
     endif;
   endif;
-  run_consume(c);
+  run_consume(c, c.evn);
   c.beat := BEAT_HEADER;
 end;
 
@@ -320,20 +328,21 @@ begin
     c.run_open := false;
     c.fifo_count := 0;
     undefine c.fifo;
-    c.out_lost := 0;
+    c.lost := 0;
     c.next_evn := 0;
-    c.full_lost := false;
+    c.lost_since_resync := false;
     if c.beat = BEAT_HEADER | c.beat = BEAT_BODY then
       c.truncate := true;
     endif;
   endif;
 
-  if command = COMMAND_ECR | command = COMMAND_ECR_L1A then
+  -- deferred after a loss, and the resync that ends it zeroes the number anyway
+  if (command = COMMAND_ECR | command = COMMAND_ECR_L1A) & !c.lost_since_resync then
     c.next_evn := 0;
     c.run_open := false;
   endif;
 
-  -- the L1A sees the FIFO as it is before this cycle's pop
+  -- the L1A sees the FIFO and the throttle as they are before this cycle's pop
   fifo_seen := c.fifo_count;
   normal := slots_in_use(c) < SLOTS & !throttle_busy(c);
 
@@ -344,7 +353,7 @@ begin
       if c.ghost_count = 0 then
         error "fragment without an L1A";
       endif;
-      if c.numbered & c.ghost[0] != c.evn then
+      if own_number(c.kind, c.renumbered) & c.ghost[0] != c.evn then
         error "fragment carries another event number";
       endif;
       for i: pending_index_t do
@@ -371,7 +380,7 @@ begin
       c.beat := BEAT_NONE;
       undefine c.kind;
       undefine c.evn;
-      undefine c.numbered;
+      undefine c.renumbered;
       undefine c.truncate;
     endswitch;
   endif;
@@ -381,15 +390,13 @@ begin
     select_fragment(c);
   endif;
 
-  -- L1A
-  if command = COMMAND_L1A | command = COMMAND_ECR_L1A
-     | command = COMMAND_RESYNC_L1A then
+  -- L1A, lost from the first loss until the next resync
+  if is_l1a(command) then
     c.ghost[c.ghost_count] := c.next_evn;
     c.ghost_count := c.ghost_count + 1;
     run_append(c);
-    if fifo_seen < L1A_DEPTH then
+    if fifo_seen < L1A_DEPTH & !c.lost_since_resync then
       c.fifo[c.fifo_count].evn := c.next_evn;
-      c.fifo[c.fifo_count].lost := 0;
       if normal then
         c.fifo[c.fifo_count].kind := EVENT_NORMAL;
         c.fifo[c.fifo_count].decision := DECIDE_NONE;
@@ -401,9 +408,8 @@ begin
       endif;
       c.fifo_count := c.fifo_count + 1;
     else
-      -- lost, counted beside the newest entry
-      c.fifo[c.fifo_count - 1].lost := c.fifo[c.fifo_count - 1].lost + 1;
-      c.full_lost := true;
+      c.lost := c.lost + 1;
+      c.lost_since_resync := true;
     endif;
     c.next_evn := c.next_evn + 1;
   endif;
@@ -439,7 +445,7 @@ end;
 
 -- with a ready output, no fast commands and the slot side answering, every
 -- cycle lowers this measure, so everything pending leaves
-function drain_measure(c: chip_t): 0..255;
+function drain_measure(var c: chip_t): 0..255;
 var total: 0..255;
 begin
   total := 10 * pending_in_runs(c);
@@ -466,7 +472,7 @@ begin
   return total;
 end;
 
-function drain_input(c: chip_t): slot_input_t;
+function drain_input(var c: chip_t): slot_input_t;
 begin
   if first_undecided(c) < c.fifo_count then
     return SLOT_PASS;
@@ -485,10 +491,12 @@ ruleset command: command_t; tready: boolean; input: slot_input_t do
     & (input = SLOT_BLOCKS -> first_building(chip) < chip.fifo_count)
     & ((command = COMMAND_RESYNC | command = COMMAND_RESYNC_L1A)
        -> input = SLOT_NONE)
-    -- bounded run lengths and L1As in flight
-    & ((command = COMMAND_L1A) -> chip.next_evn < RUN_LENGTH)
-    & ((command = COMMAND_L1A | command = COMMAND_ECR_L1A
-        | command = COMMAND_RESYNC_L1A) -> chip.ghost_count < PENDING)
+    -- bounded run lengths, lost L1As and L1As in flight
+    & (command = COMMAND_L1A & !chip.lost_since_resync
+       -> chip.next_evn < RUN_LENGTH)
+    & ((command = COMMAND_L1A | command = COMMAND_ECR_L1A) & chip.lost_since_resync
+       -> chip.next_evn < RUN_LENGTH + LOST_LENGTH)
+    & (is_l1a(command) -> chip.ghost_count < PENDING)
   ==>
   var before: 0..255;
       draining: boolean;
@@ -506,17 +514,17 @@ endruleset;
 startstate
 begin
   chip.next_evn := 0;
-  chip.full_lost := false;
+  chip.lost_since_resync := false;
   undefine chip.fifo;
   chip.fifo_count := 0;
+  chip.lost := 0;
   undefine chip.runs;
   chip.run_count := 0;
   chip.run_open := false;
-  chip.out_lost := 0;
   chip.beat := BEAT_NONE;
   undefine chip.kind;
   undefine chip.evn;
-  undefine chip.numbered;
+  undefine chip.renumbered;
   undefine chip.truncate;
   undefine chip.ghost;
   chip.ghost_count := 0;
@@ -527,8 +535,11 @@ end;
 invariant "one fragment owed per L1A"
   pending_in_runs(chip) + (chip.beat = BEAT_HEADER ? 1 : 0) = chip.ghost_count;
 
-invariant "unflushed runs cover the L1A FIFO and lost counts"
-  pending_unflushed(chip) = pending_in_fifo(chip);
+invariant "unflushed runs cover the L1A FIFO and the lost L1As"
+  pending_unflushed(chip) = chip.fifo_count + chip.lost;
+
+invariant "lost L1As only after a loss"
+  chip.lost > 0 -> chip.lost_since_resync;
 
 invariant "run queue order"
   forall i: run_index_t do
@@ -544,6 +555,10 @@ invariant "derandomizer slots are never overcommitted"
 cover "lost fragment"
   chip.beat = BEAT_HEADER & chip.kind = FRAGMENT_LOST;
 
+cover "lost fragment after the L1A FIFO has drained"
+  chip.beat = BEAT_HEADER & chip.kind = FRAGMENT_LOST & chip.fifo_count = 0
+  & chip.lost > 0;
+
 cover "flushed fragment"
   chip.beat = BEAT_HEADER & chip.kind = FRAGMENT_FLUSHED;
 
@@ -553,13 +568,33 @@ cover "reject fragment"
 cover "truncated trailer"
   chip.beat = BEAT_TRUNCATED;
 
-cover "fragment without its own number"
-  chip.beat = BEAT_HEADER & !chip.numbered;
-
 cover "flush runs of two resyncs"
-  chip.run_count = 2 & chip.runs[1].flushed;
+  chip.run_count >= 2 & chip.runs[1].flushed;
 
-cover "lost L1As on both sides of an event-counter reset"
-  chip.run_count = 2 & !chip.runs[0].flushed & chip.fifo_count = L1A_DEPTH
-  & chip.fifo[L1A_DEPTH - 1].lost > 0 & chip.runs[1].count > 0
-  & chip.fifo[L1A_DEPTH - 1].evn != 0;
+cover "run queue full"
+  chip.run_count = RUN_DEPTH;
+
+cover "run queue full and every L1A FIFO entry in use"
+  chip.run_count = RUN_DEPTH & chip.fifo_count = L1A_DEPTH;
+
+cover "L1A FIFO full and a lost L1A after an event-counter reset"
+  chip.run_count >= 2 & !chip.runs[0].flushed & chip.fifo_count = L1A_DEPTH
+  & chip.lost > 0 & chip.runs[chip.run_count - 1].count = chip.lost;
+
+cover "flushed runs merged"
+  chip.run_count >= 1 & chip.runs[0].flushed & chip.runs[0].renumbered;
+
+cover "L1A joined the newest unflushed run"
+  chip.run_count >= 2 & !chip.runs[chip.run_count - 1].flushed
+  & chip.runs[chip.run_count - 1].renumbered;
+
+cover "renumbered empty fragment"
+  chip.beat = BEAT_HEADER & chip.renumbered & chip.kind = FRAGMENT_EMPTY;
+
+cover "renumbered lost fragment with another number"
+  chip.beat = BEAT_HEADER & chip.renumbered & chip.kind = FRAGMENT_LOST
+  & chip.ghost_count > 0 & chip.ghost[0] != chip.evn;
+
+cover "renumbered flushed fragment with another number"
+  chip.beat = BEAT_HEADER & chip.renumbered & chip.kind = FRAGMENT_FLUSHED
+  & chip.ghost_count > 0 & chip.ghost[0] != chip.evn;
