@@ -4,10 +4,11 @@ from dataclasses import dataclass, field
 
 from .fragments import (
     CLOSE_OK, EMPTY, EVENT_MASK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST, NORMAL, PRIM_BAD, PRIM_SINGLE,
-    RECORD_STATUS, REJECTED, TYPE_NAMES, TriggerRecord, data_block, decide, describe, flag_block,
-    fragment, structure_errors, truncated,
+    RECORD_STATUS, REJECTED, RENUMBERED, TYPE_NAMES, TriggerRecord, data_block, decide, describe, flag_block,
+    fragment, structure_errors, truncated, words_of,
 )
 from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, ReadoutLink, Slot
+from .runs import RunQueue
 from .timing import CYCLES_PER_XING, ECR, L1A, RESYNC
 
 NUM_TOWERS = 32
@@ -22,6 +23,9 @@ THROTTLE_BUSY = 2
 DECISION_SLACK = 16
 RESYNC_SLACK = 16
 RESET_QUIET = 2
+# a fragment first presented this soon after the strobe of a merging L1A may or may not carry the mark,
+# and the output handler may have selected it before that L1A
+MARK_WINDOW = 8
 
 
 def srp_flags(classes, tower_error):
@@ -111,6 +115,13 @@ class Event:
     resolved: str = None
     observed: object = None
     notes: list = field(default_factory=list)
+    classified: bool = False
+    queue_full: bool = False
+    out_number: int = None
+    renumbered: bool = False
+    mark_either: bool = False
+    alternative: list = None
+    flushed_at: int = None
 
     @property
     def name(self):
@@ -125,6 +136,7 @@ class Counters:
     empty: int = 0
     lost: int = 0
     rejected: int = 0
+    run_merges: int = 0
 
 
 class ReadoutModel:
@@ -187,15 +199,26 @@ class ReadoutModel:
         for link, words in enumerate(self.link_words):
             for cycle, value in words.items():
                 items.append((cycle, 3, link, "word", value))
+        # the output handler takes a pending L1A from the run queue at the latest when its header is
+        # presented, before the resync and the L1A of that cycle
+        for epoch, frags in enumerate(self.observed):
+            for index, frag in enumerate(frags):
+                items.append((self._presented(frag), 0.7, index, "select", epoch))
         items.sort(key=lambda item: item[:3])
         later = []
         self.epoch = 0
         self.epoch_events = 0
+        self.merges = []
+        self.queue_full_intervals = []
+        self.queue_full_since = None
+        self.lost_intervals = []
         self._clear(0)
         self.ordinal = 0
         self.quiet_until = -1
         sequence = 0
         for item in items:
+            # an L1A is classified before the next crossing, so that a loss defers an ECR and a resync
+            # ends the FULL state that the loss set
             while later and later[0][:2] <= item[:2]:
                 self._classify(heapq.heappop(later)[3])
             cycle, _, link, kind, payload = item
@@ -207,11 +230,15 @@ class ReadoutModel:
                 event = self._crossing(payload)
                 if event is not None:
                     sequence += 1
-                    heapq.heappush(later, (cycle + CYCLES_PER_XING, 2, sequence, event))
+                    heapq.heappush(later, (cycle + CYCLES_PER_XING, 0.5, sequence, event))
+            elif kind == "select":
+                self._select(cycle, payload)
             elif cycle >= self.quiet_until:
                 self.links[link].word(cycle, payload)
         while later:
             self._classify(heapq.heappop(later)[3])
+        if self.queue_full_since is not None:
+            self.queue_full_intervals.append((self.queue_full_since, None))
         end = self.end if self.end is not None else (items[-1][0] + 1 if items else 0)
         for readout in self.links:
             readout.expire(end)
@@ -226,9 +253,23 @@ class ReadoutModel:
         self.full = False
         self.since_resync = []
         self.last_reset = cycle
+        self.queue = RunQueue()
+
+    @staticmethod
+    def _presented(frag):
+        return frag.first_valid if frag.first_valid is not None else frag.first_taken
+
+    def _selection_near(self, event):
+        """Whether a fragment header first presented just after this L1A may have been selected before it."""
+        return any(event.cycle < self._presented(frag) <= event.cycle + MARK_WINDOW
+                   for frag in self.observed[event.epoch])
 
     def _reset(self, assert_cycle, release):
         self._resolve_resync(assert_cycle, final=True, reset=True)
+        self._end_loss(assert_cycle)
+        if self.queue_full_since is not None:
+            self.queue_full_intervals.append((self.queue_full_since, assert_cycle))
+            self.queue_full_since = None
         self.epoch += 1
         self.counters = Counters()
         for readout in self.links:
@@ -241,8 +282,10 @@ class ReadoutModel:
         commands = crossing.commands
         if commands & RESYNC:
             self._resync(crossing.start)
+        # an ECR after a lost L1A is deferred to the resync, which zeroes the number anyway
         if commands & ECR and not self.full:
             self.next_number = 0
+            self.queue.counter_reset()
         if not commands & L1A:
             return None
         event = Event(
@@ -259,7 +302,41 @@ class ReadoutModel:
         self.next_number = (self.next_number + 1) & EVENT_MASK
         self.events.append(event)
         self.since_resync.append(event)
+        self._place(event)
         return event
+
+    # run queue
+
+    def _place(self, event):
+        event.queue_full = self.queue.full
+        action = self.queue.append(event)
+        if action is not None:
+            self.counters.run_merges += 1
+            self.merges.append((event.cycle, action, event.ordinal))
+            if self._selection_near(event):
+                self.uncertain.append(("run queue", event.name, f"{action} with a fragment selected "
+                                       "within a few cycles, so the merged runs depend on the cycle"))
+        if self.queue.full and self.queue_full_since is None:
+            self.queue_full_since = event.cycle
+
+    def _has_entry(self, event, run):
+        if not event.classified and run.renumbered:
+            self.uncertain.append(("run queue", event.name, "selected from a renumbered run before its type "
+                                   "was decided, taken as an L1A FIFO entry"))
+        return event.kind in (NORMAL, EMPTY)
+
+    def _select(self, cycle, epoch):
+        if epoch != self.epoch or not self.queue.runs:
+            return
+        event, number, renumbered = self.queue.select(self._has_entry)
+        event.out_number = number
+        event.renumbered = renumbered
+        if not renumbered and number != event.number:
+            self.failures.append(f"model: {event.name} numbered {number} from a run that was never merged")
+        event.mark_either = any(0 <= cycle - merge <= MARK_WINDOW for merge, _, _ in self.merges)
+        if self.queue_full_since is not None and not self.queue.full:
+            self.queue_full_intervals.append((self.queue_full_since, cycle))
+            self.queue_full_since = None
 
     # event type at the L1A, checked against what the specification allows
 
@@ -289,9 +366,20 @@ class ReadoutModel:
         must_empty = low_state >= THROTTLE_BUSY or slots_low >= NUM_SLOTS
         may_empty = high_state >= THROTTLE_BUSY or slots_high >= NUM_SLOTS
 
+        # a run queue at its limit holds the throttle at FULL
+        if event.queue_full and not self._selection_near(event):
+            must_empty = may_empty = True
+        elif event.queue_full:
+            may_empty = True
+
         if event.crossing.commands & RESYNC:
             # the L1A of a resync crossing is classified as if the throttle were READY, slots free
             must_lost = may_lost = must_empty = may_empty = False
+            if event.queue_full:
+                # the run queue still at its limit keeps FULL, which the rule above does not settle
+                may_empty = True
+                self.uncertain.append(("run queue", event.name, "L1A in a resync crossing with the run "
+                                       "queue at its limit, normal and empty both accepted"))
         allowed = set()
         if may_lost:
             allowed.add(LOST)
@@ -316,7 +404,10 @@ class ReadoutModel:
                     f"{high_state}, full {self.full})")
         event.kind = kind
         event.allowed = allowed
+        event.classified = True
         if kind == LOST:
+            if not self.full:
+                self.lost_intervals.append([t, None])
             self.full = True
             self.counters.lost += 1
             return
@@ -368,8 +459,14 @@ class ReadoutModel:
 
     # resync
 
+    def _end_loss(self, cycle):
+        if self.lost_intervals and self.lost_intervals[-1][1] is None:
+            self.lost_intervals[-1][1] = cycle
+
     def _resync(self, cycle):
         self._resolve_resync(cycle)
+        self._end_loss(cycle)
+        self.queue.resync()
         for readout in self.links:
             readout.resync(cycle)
         self.since_resync = []
@@ -386,9 +483,12 @@ class ReadoutModel:
             event.observed = observed
             if final:
                 event.resolved = "cut by reset" if (reset and observed is None) else "sent"
+                if event.resolved == "cut by reset":
+                    event.flushed_at = cycle
                 continue
             if observed is None:
                 event.resolved = "flushed"
+                event.flushed_at = cycle
                 cut = True
             elif observed.is_truncated:
                 event.resolved = "truncated"
@@ -403,6 +503,7 @@ class ReadoutModel:
                 cut = True
             elif observed.kind == FLUSHED:
                 event.resolved = "flushed"
+                event.flushed_at = cycle
                 if observed.first_valid is not None and observed.first_valid < cycle - RESYNC_SLACK:
                     self.failures.append(f"{event.name}: flushed fragment presented in cycle "
                                          f"{observed.first_valid}, before the resync in cycle {cycle}")
@@ -417,19 +518,27 @@ class ReadoutModel:
 
     # expected beats
 
+    def _emit(self, event, kind, bunch=0, orbit=0, status=0, body=()):
+        """Expected beats, with the renumbered mark as the run queue gives it."""
+        number = event.number if event.out_number is None else event.out_number
+        mark = RENUMBERED if event.renumbered else 0
+        event.beats = fragment(number, kind, bunch, orbit, status | mark, body)
+        if event.mark_either:
+            event.alternative = fragment(number, kind, bunch, orbit, status | (mark ^ RENUMBERED), body)
+
     def _build(self, event):
         if event.resolved == "flushed":
-            event.beats = fragment(event.number, FLUSHED)
+            self._emit(event, FLUSHED)
             event.expected_kind = FLUSHED
             return
         event.expected_kind = event.kind
         if event.kind == LOST:
-            event.beats = fragment(event.number, LOST)
+            self._emit(event, LOST)
             return
         crossing = event.crossing
         status = event.record.status & RECORD_STATUS
         if event.kind == EMPTY:
-            event.beats = fragment(event.number, EMPTY, crossing.bunch, crossing.orbit, status)
+            self._emit(event, EMPTY, crossing.bunch, crossing.orbit, status)
             return
         slot = event.slot
         if len(slot.result) < NUM_LINKS:
@@ -464,14 +573,12 @@ class ReadoutModel:
         if decision.reject:
             self.counters.rejected += 1
             event.expected_kind = REJECTED
-            event.beats = fragment(event.number, REJECTED, crossing.bunch, crossing.orbit,
-                                   status | decision.status)
+            self._emit(event, REJECTED, crossing.bunch, crossing.orbit, status | decision.status)
             return
         body = event.record.trigger_block() + flag_block(event.record, decision)
         for builder in range(4):
             body += data_block(builder, results[8 * builder:8 * builder + 8])
-        event.beats = fragment(event.number, NORMAL, crossing.bunch, crossing.orbit, status | decision.status,
-                               body)
+        self._emit(event, NORMAL, crossing.bunch, crossing.orbit, status | decision.status, body)
 
     @staticmethod
     def _block_status(observed):
@@ -486,6 +593,27 @@ class ReadoutModel:
             status += [(header >> (2 * j)) & 3 for j in range(8)]
             position += max((header >> 16) & 0xFF, 1)
         return status
+
+    # throttle inputs
+
+    def fifo_changes(self):
+        """L1A FIFO fill as (cycle, "L1A_FIFO", value) at every change: an entry counts from its L1A's
+        strobe until its header beat is first presented, or until the resync or reset that drops it."""
+        deltas = {}
+        for event in self.events:
+            if not event.classified or event.kind not in (NORMAL, EMPTY):
+                continue
+            deltas[event.cycle] = deltas.get(event.cycle, 0) + 1
+            leave = event.flushed_at
+            if leave is None and event.observed is not None:
+                leave = self._presented(event.observed)
+            if leave is not None:
+                deltas[leave] = deltas.get(leave, 0) - 1
+        value, changes = 0, []
+        for cycle in sorted(deltas):
+            value += deltas[cycle]
+            changes.append((cycle, "L1A_FIFO", value))
+        return changes
 
     # scoring
 
@@ -507,14 +635,18 @@ class ReadoutModel:
                         failures.append(f"{event.name}: no fragment")
                     continue
                 checked += 1
-                if frag.event != event.number:
-                    failures.append(f"{event.name}: fragment carries event {frag.event}")
+                number = event.number if event.out_number is None else event.out_number
+                if frag.event != number:
+                    failures.append(f"{event.name}: fragment carries event {frag.event}, the run queue "
+                                    f"gives {number}")
                     continue
                 if event.beats is None:
                     continue
                 expected = event.beats
+                if event.alternative is not None and (frag.status ^ (words_of(expected[0])[3] >> 16)) & RENUMBERED:
+                    expected = event.alternative
                 if event.resolved == "truncated" and frag.is_truncated:
-                    expected = truncated(event.beats, len(frag.beats) - 1)
+                    expected = truncated(expected, len(frag.beats) - 1)
                     if len(frag.beats) - 1 >= len(event.beats):
                         failures.append(f"{event.name}: truncated after {len(frag.beats) - 1} beats, "
                                         f"the whole fragment has {len(event.beats)}")

@@ -20,6 +20,7 @@ CLOSE_OK, CLOSE_MISSING, CLOSE_TIMEOUT, CLOSE_ERROR = range(4)
 # header status bits
 PRIM_SINGLE, PRIM_BAD, FLAG_SINGLE, FLAG_BAD = 0x1, 0x2, 0x4, 0x8
 FILTER_ENABLED, ABOVE_MIN, ABOVE_MAX, IN_WINDOW, INCOMPLETE = 0x10, 0x20, 0x40, 0x80, 0x100
+RENUMBERED = 0x200
 RECORD_STATUS = PRIM_SINGLE | PRIM_BAD | FLAG_SINGLE | FLAG_BAD
 
 
@@ -290,7 +291,7 @@ def structure_errors(frag):
         errors.append(f"trailer CRC {tail[0]:#010x}, zlib.crc32 gives {crc32_beats(frag.beats[:-1]):#010x}")
     if tail[2] & ~1 or tail[3]:
         errors.append("trailer words 2 and 3 carry other bits")
-    if (head[1] >> 12) & 0x1FFFF or head[3] >> 25:
+    if (head[1] >> 12) & 0x1FFFF or head[3] >> 26:
         errors.append("header reserved bits set")
     return errors
 

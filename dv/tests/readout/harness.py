@@ -39,6 +39,7 @@ class Setup:
     rin_timeout: int = 64
     warn: dict = None
     busy: dict = None
+    hyst: dict = None
     srp_low: int = 200
     srp_high: int = 800
 
@@ -61,6 +62,8 @@ async def configure(env, setup):
         await env.write_reg("THROTTLE_WARN", **setup.warn)
     if setup.busy:
         await env.write_reg("THROTTLE_BUSY", **setup.busy)
+    if setup.hyst:
+        await env.write_reg("THROTTLE_HYST", **setup.hyst)
 
 
 class Run:
@@ -203,6 +206,7 @@ async def read_counters(env, model, links=range(NUM_LINKS), skip=()):
         "EMPTY_COUNT": model.counters.empty,
         "LOST_COUNT": model.counters.lost,
         "REJECT_COUNT": model.counters.rejected,
+        "RUN_MERGES": model.counters.run_merges,
     }
     for name, value in expected.items():
         if name in skip:

@@ -15,7 +15,11 @@ from gt_model.frames import OutputFrame
 from gt_model.readout import (
     FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, packet, suppress,
 )
+from gt_model.runs import JOIN, MERGE, RunQueue
 from gt_model.settings import RegisterTimeline
+from gt_model.throttle import (
+    BUSY, FULL, READY, WARNING, check_trace, interval_trace, level_trace, throttle_trace,
+)
 from gt_model.timing import BC0, L1A, RESYNC, ECR, Crossing
 from gt_model.trigger import ApbAccess
 
@@ -260,3 +264,73 @@ async def events_and_overflow(dut):
     assert srp_flags([0] * 32, [0] * 31 + [1])[22:24] == [FLAG_FORCED, FLAG_FORCED]
     buffer = LatencyBuffer(frames)
     assert buffer.read(5, 2000, 0).xing == 5 and buffer.read(5, 2000, 1500) is None
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def run_queue_and_throttle_levels(dut):
+    """Run queue joins and merges with their numbers and marks, the deferred ECR, and level hysteresis."""
+
+    def l1a(number):
+        return SimpleNamespace(number=number)
+
+    # sixteen runs from ECRs, then an L1A after one more ECR joins the newest run and is lost
+    queue = RunQueue()
+    for number in (0, 1, 2):
+        assert queue.append(l1a(number)) is None
+    for _ in range(15):
+        queue.counter_reset()
+        assert queue.append(l1a(0)) is None
+    assert len(queue) == 16 and queue.full
+    joined = l1a(0)
+    queue.counter_reset()
+    assert queue.append(joined) == JOIN and len(queue) == 16
+    taken = [queue.select(lambda event, run: event is not joined) for _ in range(19)]
+    assert [number for _, number, _ in taken] == [0, 1, 2] + [0] * 15 + [1]
+    assert [mark for _, _, mark in taken] == [False] * 17 + [True, True]
+    assert len(queue) == 0
+
+    # sixteen runs from resyncs, then a resync with an L1A merges the two oldest
+    queue = RunQueue()
+    for number in (5, 6, 7):
+        queue.append(l1a(number))
+    for _ in range(15):
+        queue.resync()
+        queue.append(l1a(0))
+    queue.resync()
+    assert queue.append(l1a(0)) == MERGE and len(queue) == 16
+    taken = [queue.select(lambda event, run: True) for _ in range(19)]
+    assert [number for _, number, _ in taken] == [5, 6, 7, 8] + [0] * 15
+    assert [mark for _, _, mark in taken] == [True] * 4 + [False] * 15
+
+    # after a loss every L1A is lost until resync and an ECR is deferred
+    commands = {i: L1A for i in range(20, 90)}
+    commands.update({95: ECR, 96: L1A, 99: ECR | L1A, 110: RESYNC | L1A})
+    crossings, frames = timeline(commands, 300)
+    model = ReadoutModel(crossings, frames, RegisterTimeline([], [], [(0, 10)]), [dict() for _ in range(32)],
+                         resets=[(0, 10)], observed=[], end=4000).run()
+    events = model.events
+    assert [e.number for e in events] == list(range(72)) + [0]
+    assert [e.kind for e in events[64:72]] == [LOST] * 8 and events[72].kind == NORMAL
+    assert model.lost_intervals == [[events[64].cycle, events[72].cycle]]
+
+    # warning at 4 and busy at 8 entries with a margin of 2, and without one
+    warn = dict(SLOTS=15, L1A_FIFO=4, BLOCK_BEATS=2047)
+    busy = dict(SLOTS=15, L1A_FIFO=8, BLOCK_BEATS=2047)
+    fill = [(10, 3), (20, 4), (30, 3), (40, 2), (50, 1), (60, 4), (70, 8), (80, 7), (90, 6), (100, 5), (110, 3),
+            (120, 3)]
+    changes = [(cycle, "L1A_FIFO", value) for cycle, value in fill]
+    margin = dict(SLOTS=0, L1A_FIFO=2, BLOCK_BEATS=0)
+    levels = level_trace(changes, warn, busy, margin, resyncs=[120])
+    assert levels == [(20, WARNING), (50, READY), (60, WARNING), (70, BUSY), (100, WARNING), (120, READY)]
+    assert level_trace(changes, warn, busy, dict(margin, L1A_FIFO=0)) == [
+        (20, WARNING), (30, READY), (60, WARNING), (70, BUSY), (80, WARNING), (110, READY)]
+    shown = throttle_trace(levels, full=[(75, 95)], early={95: 8})
+    assert shown == [(20, WARNING, 0), (50, READY, 0), (60, WARNING, 0), (70, BUSY, 0), (75, FULL, 0),
+                     (95, BUSY, 8), (100, WARNING, 0), (120, READY, 0)]
+    conditions = [(levels, 0), (interval_trace([(75, 95)], FULL), 8)]
+    observed = [(cycle + 3, state) for cycle, state, _ in shown]
+    assert check_trace(observed, conditions, 0, 200, lag=5) == []
+    # a toggle that the margin forbids, a late change and a missing one
+    assert check_trace(observed[:1] + [(40, READY), (45, WARNING)] + observed[1:], conditions, 0, 200, lag=5)
+    assert check_trace([(c + 9, s) for c, s in observed], conditions, 0, 200, lag=5)
+    assert check_trace(observed[:1] + observed[2:], conditions, 0, 200, lag=5)
