@@ -341,7 +341,7 @@ Each counterexample below is to be an RTL test. The stimulus is given at the mod
 
 Counterexample 2 was found while a lost L1A could still start a run after an event-counter reset. Now that the reset is deferred after a loss, the same overflow needs 16 event-counter resets, each followed by an L1A that takes an L1A FIFO entry, which the 64-entry FIFO of the design allows. With the rules stated above, neither size of the output model found a counterexample.
 
-Each of the following rules was removed from a model once, and the model then failed with the stated property. These sequences are RTL tests of the rules.
+Each of the following rules was removed from a model once, and the model then failed with the stated property. These sequences are RTL tests of the rules. The top-level test ``readout_runs`` runs the join and merge sequences at the sizes of the design, with sixteen event-counter resets and then four resyncs, each followed by an L1A, while tready is held low. It also runs the lost-L1A rules, with the L1A FIFO drained while FULL and event-counter resets that wait for the resync.
 
 .. list-table::
    :header-rows: 1

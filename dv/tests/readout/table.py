@@ -32,6 +32,10 @@ TESTS += [
     top("readout_l1b_two_state", "test_l1b", seeds=[2], two_state="gt_top"),
 ]
 TESTS += [
+    top("readout_runs", "test_runs"),
+    top("readout_throttle", "test_throttle"),
+]
+TESTS += [
     top("readout_errors", "test_errors", seeds=[1, 2]),
     top("readout_filter", "test_filter"),
 ]
