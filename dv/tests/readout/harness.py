@@ -42,6 +42,7 @@ class Setup:
     rin_timeout: int = 64
     warn: dict = None
     busy: dict = None
+    hyst: dict = None
     srp_low: int = 200
     srp_high: int = 800
     halo_deadline: int = 2
@@ -68,6 +69,8 @@ async def configure(env, setup):
         await env.write_reg("THROTTLE_BUSY", **setup.busy)
     if (setup.halo_deadline, setup.halo_enable) != (2, 0):
         await env.write_reg("SRP_CFG", HALO_DEADLINE=setup.halo_deadline, HALO_ENABLE=setup.halo_enable)
+    if setup.hyst:
+        await env.write_reg("THROTTLE_HYST", **setup.hyst)
 
 
 class Run:
@@ -251,6 +254,7 @@ async def read_counters(env, model, links=range(NUM_LINKS), skip=()):
         "EMPTY_COUNT": model.counters.empty,
         "LOST_COUNT": model.counters.lost,
         "REJECT_COUNT": model.counters.rejected,
+        "RUN_MERGES": model.counters.run_merges,
     }
     for name, value in expected.items():
         if name in skip:
