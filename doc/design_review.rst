@@ -102,3 +102,75 @@ Second review
      - medium
      - A bunch-counter wrap without BC0 raises out-of-sync and increments the orbit count.
      - ``trigger_timing`` (missing BC0), ``tcd_smoke``
+
+Code review
+-----------
+
+The landed block was read again against the specification. These cases held for the RTL or its testbench and were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Both top-level testbenches tie every halo input idle, so the halo fail-safe, including a late corner halo, never runs through the top level.
+     - high
+     - A neighbour-tile model with eight ports (on time, late, dropped, wrong stamp, stopped) drives both benches, and an independent check of the suppression invariant runs on every readout test.
+     - ``trigger_halo`` (out words and stamps), ``readout_halo_100`` and ``readout_halo_128`` (flag blocks, a late corner halo read at the minimal threshold, halo counters), ``readout_model`` (the invariant check fails on a dropped channel)
+   * - With an orbit length that is not a multiple of 16, the last bunches of an orbit and the first of the next share halo ring entries, so one on-time word of each pair is counted missing every orbit.
+     - medium
+     - Incoming halo words are placed by crossing count, with each stamp matched to the crossing nearest the tile's newest out word using the orbit length.
+     - ``srp_smoke`` (orbit 3,564 at the longest deadline over two wraps, with a late word next to each wrap), ``readout_halo_100``
+   * - Sixteen resyncs or ECRs, each followed by an L1A while the output is stopped, fill the run queue, and the next run merges two runs whose fragments carry numbers that are not their own, with nothing reported.
+     - high
+     - A full run queue holds the throttle at FULL, every fragment of a merged run carries header status bit 9, and each merge counts in ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``. A checker assertion states that no merge happens without the mark.
+     - ``l1b_smoke`` (both merge cases), ``evb_out_smoke``, ``readout_runs`` (16 ECR and 4 resync breaks with the output held, every fragment against the model), ``make model`` (the output model fails without the mark on a join or a merge)
+   * - An occupancy that sits at a throttle threshold makes ``throttle_o`` toggle between two states on successive cycles.
+     - medium
+     - Warning and busy levels are kept while the occupancy stays within a margin below the threshold (``THROTTLE_HYST``), and FULL and OUT_OF_SYNC still take effect at once.
+     - ``tcd_smoke`` (hysteresis_settles, which first shows the toggling with the margins at zero), ``readout_throttle`` (the L1A FIFO hovering at both thresholds, checked cycle by cycle against the model)
+   * - The readout input has a timeout port that nothing reads, because slot timeouts are made centrally.
+     - low
+     - The port is removed. ``RIN_TIMEOUT`` still sets the central slot timeouts.
+     - ``rin_smoke``, ``readout_errors``
+   * - The Murphi output model checks looser lost-L1A rules than the RTL follows, so it proves nothing about the rules that are built.
+     - medium
+     - The model follows the specified rules (every L1A lost after one loss until resync, an ECR deferred after a loss, 16 runs with joins and merges and their mark), and a second build checks the full queue at a reduced size.
+     - ``make model`` (three models, no violation, every cover point reached), ``readout_runs`` (the join and merge sequences the model needs the mark for)
+
+Synthesis
+---------
+
+The full-size design was synthesized at the slow corner with 550 ps of the period held back for the layout (``make synth``). These paths missed the clock with that margin and were fixed in the RTL, without a timing exception.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing path
+     - Severity
+     - Fix
+     - Covered by
+   * - CRC-32 of a 128-bit beat with its byte mask, built as a chain about 40 gates deep (-462 ps).
+     - high
+     - One balanced parity tree per CRC bit.
+     - ``common_crc`` (against ``zlib.crc32``), every readout test through the trailer check
+   * - Piecewise-linear compression, fine-grain ratio and FIR tap products, each one multiply in one cycle (-234, -101 and -99 ps).
+     - high
+     - Multiplies split into partial products added in the next stage, one compression stage added and taken out of the output pad, so the primitive latency stays 32 cycles.
+     - ``trigger_top`` (latency 32 on every crossing), ``tpg_unit``, ``tpg_smoke``
+   * - Histogram window end and bunch check in the alignment unit (-264 and +7 ps).
+     - medium
+     - Offsets registered from the capture cycle and the end compare moved a stage earlier.
+     - ``bxa_hist``, ``trigger_hist``, ``trigger_top``
+   * - Run queue, slot timeout and descriptor pop of the latency buffer (-260 and -37 ps), and its row valid bits behind the read phase compare (-125 ps).
+     - medium
+     - Run queue and timeout compares pipelined, and row valid bits set a cycle after the write.
+     - ``l1b_smoke``, ``readout_l1b``, ``readout_resync``
+   * - APB read mux over every register block from ``paddr`` with 781 ps of input delay (-158 ps).
+     - medium
+     - The address is latched in the setup phase and decoded in a wait state, so every access takes one wait state.
+     - ``csr_map`` (wait states, first access after reset), ``csr_top_map``

@@ -686,7 +686,7 @@ A resync in crossing ``C`` is applied before an L1A in the same crossing, so tha
 1. A fragment in transmission (header beat presented on the stream, trailer not yet) ends after the beat being presented, which is still sent, with a trailer whose truncated bit is set, holding the CRC-32 of the beats before it and the number of beats sent, the trailer included. The beat at which a fragment is cut depends on the cycle of the resync and on backpressure, so a checker accepts any prefix that contains the header beat.
 2. Every pending event, including lost runs, becomes a flushed event, and the L1A FIFO is freed at once. Each flushed event later gives a two-beat flushed fragment with its own event number, in order, ahead of the new events.
 3. The builders abort, the block FIFOs and slots are cleared, and the readout inputs drop packets in progress and close nothing.
-4. The next event number is 0, and the throttle returns to READY unless the run queue still holds 16 runs, which keeps it FULL until the output has taken the fragments of the oldest run.
+4. The next event number is 0, and the throttle returns to READY unless the run queue still holds 16 runs, which keeps it FULL until the output has taken the fragments of the oldest run. The L1A of the resync crossing is classified as if the throttle were READY in either case.
 
 Packets of events before the resync that arrive later match no slot and are discarded. An ECR without resync only zeroes the next event number.
 
