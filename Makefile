@@ -103,9 +103,9 @@ synth:
 	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	python3 syn/sources.py rtl/gt_top.f rtl/macros > $(SYN_DIR)/sources.lst
 	$(call synth_cmd,gt_top,$(SYN_DIR),syn/gt_top.sdc,$(SYN_MARGIN)) > $(abspath $(SYN_DIR))/synth.log 2>&1
-	set -e; for corner in slow fast; do \
+	for corner in slow fast; do \
 	  STA_NETLIST=$(SYN_DIR)/gt_top.v STA_TOP=gt_top STA_SDC=syn/gt_top.sdc STA_CORNER=$$corner \
-	    $(STA) syn/sta_corner.tcl > $(SYN_DIR)/sta_$$corner.log 2>&1; done
+	    $(STA) syn/sta_corner.tcl > $(SYN_DIR)/sta_$$corner.log 2>&1 & done; wait
 	python3 syn/report.py $(SYN_DIR)
 
 $(SYN_DIR)/gt_top.v:

@@ -18,6 +18,10 @@ foreach macro {
   read_liberty $lib_dir/$macro.lib
 }
 
+# The synchronized reset reaches every flop on one unbuffered net until the layout builds
+# its tree, so recovery and removal are timed after placement and only data pins here.
+set sta_recovery_removal_checks_enabled 0
+
 read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
