@@ -111,12 +111,13 @@ synth:
 $(SYN_DIR)/gt_top.v:
 	$(MAKE) synth
 
-# the synthesized netlist under the simulator: reset from X and one short test of each path
+# the synthesized netlist under the simulator: reset from X and one short test of each path,
+# one at a time because each takes about 8 GB
 gls: $(SYN_DIR)/gt_top.v
 	mkdir -p $(BUILD)/gls
 	{ echo $(abspath $(SYN_DIR)/gt_top.v); ls $(CELL_MODELS)/asap7sc7p5t_*_RVT_*.v; \
 	  echo $(CELL_MODELS)/empty.v; ls $(abspath rtl/macros)/*.sv; } > $(BUILD)/gls/netlist.f
-	python3 dv/run.py --only 'gls_*'
+	python3 dv/run.py -j 1 --only 'gls_*'
 
 # equivalence of the synthesized netlist and the RTL
 equiv: $(SYN_DIR)/gt_top.v
