@@ -432,7 +432,7 @@
 #define GT_ZS_THR_MINIMAL_SHIFT 16u
 #define GT_ZS_THR_MINIMAL_MASK 0xFFFF0000u
 
-/* rin_timeout: crossings from L1A to slot timeout, 0 acts as 1 */
+/* rin_timeout: crossings from L1A to slot timeout, values below 2 act as 2 */
 #define GT_RIN_TIMEOUT_ADDR 0x0508u
 #define GT_RIN_TIMEOUT_RESET 0x00000040u
 #define GT_RIN_TIMEOUT_VALUE_SHIFT 0u

@@ -21,6 +21,10 @@ package gt_l1b_pkg;
   localparam logic [PHASE_W-1:0] READ_PHASE = PHASE_W'(2);
   localparam logic [PHASE_W-1:0] BCAST_PHASE = PHASE_W'(3);
 
+  // A slot is broadcast in the crossing after its L1A, so a shorter time-out
+  // would close it before it opens.
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_MIN = TIMEOUT_W'(2);
+
   // L1A FIFO records, three 64 x 256 macros
   localparam int unsigned FIFO_MACRO_DEPTH = 64;
   localparam int unsigned FIFO_MACRO_WIDTH = 256;

@@ -83,7 +83,7 @@ module gt_l1b_slots
   // steps after phase 0, so only a one-bit select remains in the cycle.
   assign timeout_slot = head_q + timed_count_q[SLOT_W-1:0];
   assign xing_upcoming = tcd_timing.xing + XING_W'(tcd_timing.running && (tcd_timing.phase == '0));
-  assign timeout_limit = (csr_readout_cfg.timeout == '0) ? TIMEOUT_W'(1) : csr_readout_cfg.timeout;
+  assign timeout_limit = (csr_readout_cfg.timeout < TIMEOUT_MIN) ? TIMEOUT_MIN : csr_readout_cfg.timeout;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -26,7 +26,9 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.latency = latency
-        self.timeout = timeout
+        # values below 2 act as 2
+        self.timeout = max(timeout, 2)
+        self.timeout_field = timeout
         self.zs = zs
         self.commands = {}
         self.throttle = {}
@@ -76,7 +78,7 @@ class Bench:
         dut.tcd_throttle.value = READY
         dut.csr_readout_cfg.value = READOUT_CFG.pack(
             latency=self.latency, zs_mode=self.zs[0], zs_normal=self.zs[1],
-            zs_minimal=self.zs[2], timeout=self.timeout)
+            zs_minimal=self.zs[2], timeout=self.timeout_field)
         dut.csr_inject.value = 0
         for name in ("tpg_l1b", "tet_l1b", "srp_l1b"):
             getattr(dut, name + "_valid").value = 0

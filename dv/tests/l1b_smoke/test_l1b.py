@@ -27,6 +27,32 @@ async def normal_flow(dut):
     assert bench.counts["stale"] == 0
 
 
+async def short_timeout(dut, field, seed):
+    bench = Bench(dut, seed=seed, latency=20, timeout=field)
+    xing = 30
+    while xing < 200:
+        bench.commands[xing] = {"l1a"}
+        xing += bench.rng.randint(3, 8)
+    await bench.start()
+    await bench.run(210)
+    await bench.drain()
+    types = [kind for kind, _ in bench.popped]
+    assert bench.bcasts == types.count(NORMAL)
+    assert bench.timeouts > 3, bench.timeouts
+
+
+@cocotb.test(timeout_time=360, timeout_unit="us")
+async def timeout_zero_acts_as_two(dut):
+    """A time-out field of 0 closes slots two crossings after their L1A."""
+    await short_timeout(dut, 0, 21)
+
+
+@cocotb.test(timeout_time=360, timeout_unit="us")
+async def timeout_one_acts_as_two(dut):
+    """A time-out field of 1 closes slots two crossings after their L1A."""
+    await short_timeout(dut, 1, 22)
+
+
 @cocotb.test(timeout_time=360, timeout_unit="us")
 async def stale_and_ecc(dut):
     """Unwritten rows, injected single and double errors and a wrong stamp after the wrap."""
