@@ -42,31 +42,29 @@ module gt_csr_status
     return (write.valid && write.addr == addr) ? write.data & write.mask : '0;
   endfunction
 
-  gt_throttle_e                                  throttle_q;
-  logic                                          hist_done_q;
-  logic         [     NUM_LINKS-1:0]             lock_lost_event_q;
-  logic         [               3:0]             oos_event;
-  logic         [               3:0]             oos_event_q;
-  logic         [NUM_HALO_PORTS-1:0]             halo_event_q;
-  logic                                          ecc_double_q;
-  logic                                          readout_error_q;
-  logic                                          oos_entry_q;
-  logic                                          lost_q;
-  logic                                          run_merge_q;
-  logic         [          IrqW-1:0]             irq_event;
-  logic         [          IrqW-1:0]             irq_status_q;
-  logic         [               3:0]             oos_cause_q;
-  logic         [     NUM_LINKS-1:0]             lock_lost_q;
-  logic         [NUM_HALO_PORTS-1:0]             halo_missing_q;
-  logic         [          IrqW-1:0]             irq_clear;
-  logic         [               3:0]             oos_clear;
-  logic         [     NUM_LINKS-1:0]             lock_lost_clear;
-  logic         [NUM_HALO_PORTS-1:0]             halo_clear;
+  logic                                  hist_done_q;
+  logic [     NUM_LINKS-1:0]             lock_lost_event_q;
+  logic [               3:0]             oos_event;
+  logic [               3:0]             oos_event_q;
+  logic [NUM_HALO_PORTS-1:0]             halo_event_q;
+  logic                                  ecc_double_q;
+  logic                                  readout_error_q;
+  logic                                  lost_q;
+  logic                                  run_merge_q;
+  logic [          IrqW-1:0]             irq_event;
+  logic [          IrqW-1:0]             irq_status_q;
+  logic [               3:0]             oos_cause_q;
+  logic [     NUM_LINKS-1:0]             lock_lost_q;
+  logic [NUM_HALO_PORTS-1:0]             halo_missing_q;
+  logic [          IrqW-1:0]             irq_clear;
+  logic [               3:0]             oos_clear;
+  logic [     NUM_LINKS-1:0]             lock_lost_clear;
+  logic [NUM_HALO_PORTS-1:0]             halo_clear;
 
-  logic         [  NumReadWords-1:0][ADDR_W-1:0] word_addr;
-  logic         [  NumReadWords-1:0][DATA_W-1:0] word_data;
-  logic         [  NumReadWords-1:0]             word_read_only;
-  logic         [  NumReadWords-1:0]             word_hit;
+  logic [  NumReadWords-1:0][ADDR_W-1:0] word_addr;
+  logic [  NumReadWords-1:0][DATA_W-1:0] word_data;
+  logic [  NumReadWords-1:0]             word_read_only;
+  logic [  NumReadWords-1:0]             word_hit;
 
   // events, registered at the block edge
   assign oos_event = {
@@ -78,25 +76,21 @@ module gt_csr_status
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      throttle_q        <= THROTTLE_READY;
       hist_done_q       <= 1'b0;
       lock_lost_event_q <= '0;
       oos_event_q       <= '0;
       halo_event_q      <= '0;
       ecc_double_q      <= 1'b0;
       readout_error_q   <= 1'b0;
-      oos_entry_q       <= 1'b0;
       lost_q            <= 1'b0;
       run_merge_q       <= 1'b0;
     end else begin
-      throttle_q <= tcd_csr_throttle;
       hist_done_q <= bxa_csr_hist_status.done;
       lock_lost_event_q <= lrx_csr_lock_lost;
       oos_event_q <= oos_event;
       halo_event_q <= srp_csr_halo_missing;
       ecc_double_q <= l1b_csr_ecc_double;
       readout_error_q <= |rin_csr_readout_error;
-      oos_entry_q <= tcd_csr_throttle == THROTTLE_OUT_OF_SYNC && throttle_q != THROTTLE_OUT_OF_SYNC;
       lost_q <= l1b_csr_lost;
       run_merge_q <= l1b_csr_run_merge;
     end
@@ -105,7 +99,7 @@ module gt_csr_status
   // interrupt sources
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_STATUS_OUT_OF_SYNC_LSB] = oos_entry_q;
+    irq_event[IRQ_STATUS_OUT_OF_SYNC_LSB] = |oos_event_q;
     irq_event[IRQ_STATUS_FULL_LSB] = lost_q;
     irq_event[IRQ_STATUS_LOCK_LOST_LSB] = |lock_lost_event_q;
     irq_event[IRQ_STATUS_ECC_DOUBLE_LSB] = ecc_double_q;

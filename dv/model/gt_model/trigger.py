@@ -254,12 +254,10 @@ class TriggerModel:
         orbit_length = active.orbit_length
 
         strobe = cycle in stimulus.strobes
-        was_oos = self.timing.out_of_sync
         logged = len(self.timing.oos_log)
         crossing = self.timing.step(cycle, strobe, stimulus.strobes.get(cycle, 0), orbit_length)
         for _, cause in self.timing.oos_log[logged:]:
             self.oos_cause.add(cause)
-        if self.timing.out_of_sync and not was_oos:
             self.irq.add("OUT_OF_SYNC")
         if crossing is not None:
             self.crossings.append(crossing)

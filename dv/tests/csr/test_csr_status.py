@@ -244,13 +244,14 @@ async def sticky_bits_and_interrupt(dut):
     await env.write(oos.addrs[0], oos.place("BC0_EARLY", 1))
     assert await env.read(oos.addrs[0]) == oos.place("STROBE_MISSING", 1)
 
-    # throttle entries raise OUT_OF_SYNC only, FULL comes from lost L1As
+    # the causes raise OUT_OF_SYNC, throttle states alone raise nothing
+    assert await irq_status() == irq.place("OUT_OF_SYNC", 1)
+    await env.write(irq.addrs[0], 0xFFFFFFFF)
+    assert await irq_status() == 0
     for state in (THROTTLE_FULL, THROTTLE_FULL, THROTTLE_OUT_OF_SYNC, 0):
         await RisingEdge(dut.clk)
         dut.tcd_csr_throttle.value = state
         await env.cycles(3)
-    assert await irq_status() == irq.place("OUT_OF_SYNC", 1)
-    await env.write(irq.addrs[0], 0xFFFFFFFF)
     assert await irq_status() == 0
 
     # one source at a time, each into its own bit
@@ -291,6 +292,34 @@ async def sticky_bits_and_interrupt(dut):
     await env.write_reg("HALO_MISSING", 0xFF)
     assert await env.read_reg("LRX_LOCK_LOST") == 0
     assert await env.read_reg("HALO_MISSING") == 0
+
+
+@cocotb.test(timeout_time=690, timeout_unit="us")
+async def out_of_sync_interrupt_per_cause(dut):
+    """Every out-of-sync cause raises OUT_OF_SYNC again, also while the throttle shows OUT_OF_SYNC."""
+    env = Env(dut)
+    await env.start()
+    irq = env.reg("IRQ_STATUS")
+    await env.write_reg("IRQ_MASK", irq.place("OUT_OF_SYNC", 1))
+
+    await env.pulse(dut.tcd_csr_oos_cause, bit(OOS_CAUSE, "strobe_missing"))
+    dut.tcd_csr_throttle.value = THROTTLE_OUT_OF_SYNC
+    for name in ("bc0_missing", "strobe_phase", "bc0_early", "bc0_early"):
+        await env.cycles(3)
+        assert await env.read(irq.addrs[0]) == irq.place("OUT_OF_SYNC", 1), f"before {name}"
+        await FallingEdge(dut.clk)
+        assert int(dut.irq_o.value) == 1, f"irq_o before {name}"
+        await env.write(irq.addrs[0], irq.place("OUT_OF_SYNC", 1))
+        await env.cycles(3)
+        assert await env.read(irq.addrs[0]) == 0, f"cleared before {name}"
+        await FallingEdge(dut.clk)
+        assert int(dut.irq_o.value) == 0, f"irq_o cleared before {name}"
+
+        # a further cause while the throttle still shows OUT_OF_SYNC
+        assert int(dut.tcd_csr_throttle.value) == THROTTLE_OUT_OF_SYNC
+        await env.pulse(dut.tcd_csr_oos_cause, bit(OOS_CAUSE, name))
+    await env.cycles(3)
+    assert await env.read(irq.addrs[0]) == irq.place("OUT_OF_SYNC", 1), "after the last cause"
 
 
 @cocotb.test(timeout_time=690, timeout_unit="us")
