@@ -1,7 +1,7 @@
 Giau-TRC microarchitecture
 ==========================
 
-The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into eleven units, which exchange packed structures defined in ``gt_pkg``. Every unit takes the registered timing broadcast ``tcd_timing`` and the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
+The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into eleven units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
 
 Units
 -----

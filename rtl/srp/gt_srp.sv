@@ -4,11 +4,6 @@ module gt_srp
 (
     input  logic                              clk,
     input  logic                              rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // The halo timing follows the tile's own out words, so the timing
-    // broadcast is not needed here.
-    input  gt_timing_t                        tcd_timing,
-    // verilator lint_on UNUSEDSIGNAL
     input  gt_srp_cfg_t                       csr_srp_cfg,
     input  logic         [   ORBIT_LEN_W-1:0] csr_srp_orbit_len,
     input  gt_tower_et_t                      tpg_srp_et,

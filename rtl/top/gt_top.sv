@@ -293,7 +293,6 @@ module gt_top
   gt_srp u_srp (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .tcd_timing          (tcd_timing),
       .csr_srp_cfg         (csr_srp_cfg),
       .csr_srp_orbit_len   (csr_timing_cfg.orbit_len),
       .tpg_srp_et          (tpg_et),

@@ -139,7 +139,6 @@ class Bench:
         dut.tpg_srp_valid.value = 0
         dut.tpg_srp_et.value = 0
         dut.halo_srp_in.value = 0
-        dut.tcd_timing.value = 0
         self.write_cfg()
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         await ClockCycles(dut.clk, 3)
