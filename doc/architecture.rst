@@ -59,10 +59,23 @@ Units
      - APB4 registers, staging, active and last-applied copies, parity scrub, counters, spy buffer
      - two 256 x 128 macros for the spy buffer
 
+Port registers
+--------------
+
+The fast-command word, its strobe and the trigger links are registered at the top-level ports, so the timing unit and the whole trigger path run one cycle behind the ports. Because the links are delayed with the strobe, every capture takes the same records as a capture at the ports would. The readout links and the halo inputs are taken as they arrive. Readout packets are matched to their slots by event number, and incoming halo words are placed against the tile's own out words, which move with the trigger path.
+
+Three behaviours that :doc:`interface` fixes at the ports are kept:
+
+* The trigger output pad is one cycle shorter, so the first output word still leaves 30 cycles after the capture phase at the ports.
+* The timing unit raises the shadow apply in its own strobe cycle of a BC0 in place, which is the cycle after the strobe at the ports. The settings that are read directly rather than through the BC0-tagged crossing (``ORBIT_LEN`` and ``TIMING_CFG`` for the capture and the counters, and ``FORCE_MASK`` at the slot broadcast) reach the units through one more register, so a capture or a slot broadcast that belongs to the apply cycle at the ports still sees the old value.
+* ``throttle_o`` carries the state that the throttle takes at the next edge, so the port still shows the conditions of the previous cycle at the ports.
+
+The halo out words leave 19 cycles after the capture phase at the ports.
+
 Trigger path timing
 -------------------
 
-Cycle numbers count from the capture cycle ``C`` of a crossing.
+Cycle numbers count from the capture cycle ``C`` of a crossing inside the block, which is one cycle after the capture phase at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +83,7 @@ Cycle numbers count from the capture cycle ``C`` of a crossing.
    * - Step
      - Cycle
    * - last frame word at the link port (delay-0 link captured at once)
-     - C - 2
+     - C - 3
    * - record complete in gt_lrx
      - C
    * - aligned crossing out of gt_bxa
@@ -84,7 +97,7 @@ Cycle numbers count from the capture cycle ``C`` of a crossing.
    * - sums and window bits out of gt_tet
      - C + 21
    * - first trigger output word
-     - C + 30
+     - C + 29
    * - selective-readout flags at the halo deadline ``D``
      - C + 21 + 8 D
 

@@ -17,8 +17,9 @@ module gt_csr
     output logic                                               pready,
     output logic                                               pslverr,
     output logic                                               irq_o,
-    // timing, for the BC0 apply
+    // timing, and the apply of the shadow copies at BC0
     input  gt_timing_t                                         tcd_timing,
+    input  logic                                               tcd_csr_apply,
     // configuration, active copies
     output gt_timing_cfg_t                                     csr_timing_cfg,
     output gt_throttle_cfg_t                                   csr_throttle_cfg,
@@ -189,7 +190,7 @@ module gt_csr
   );
 
   // shadowed registers, applied at BC0
-  assign tcd_shadow_apply = tcd_timing.xing_start && tcd_timing.bc0;
+  assign tcd_shadow_apply = tcd_csr_apply;
   assign bxa_shadow_delay = bxa_csr_delay;
 
   gt_csr_shadow u_shadow (
@@ -390,14 +391,14 @@ module gt_csr
 
   // The protection bits are ignored, penable is implied by the transfer
   // state, the link mismatch bit is counted from the alignment unit, and the
-  // timing broadcast only supplies the apply, bunch and orbit.
+  // timing broadcast only supplies the bunch and orbit.
   always_comb begin
     inputs_unused = ^{pprot, penable};
     for (int link = 0; link < NUM_LINKS; link++) begin
       inputs_unused ^= lrx_csr_events[link].mismatch;
     end
-    inputs_unused ^= ^{tcd_timing.running, tcd_timing.phase, tcd_timing.xing, tcd_timing.l1a,
-        tcd_timing.resync, tcd_timing.ecr};
+    inputs_unused ^= ^{tcd_timing.running, tcd_timing.xing_start, tcd_timing.phase,
+        tcd_timing.xing, tcd_timing.bc0, tcd_timing.l1a, tcd_timing.resync, tcd_timing.ecr};
   end
 
 endmodule

@@ -74,7 +74,10 @@ package gt_pkg;
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned LANE_WORDS = 8;
   localparam int unsigned TRIGGER_LATENCY = 32;
-  localparam int unsigned CAPTURE_TO_OUTPUT = 30;
+  // The capture runs a cycle behind the capture phase at the ports, because
+  // the fast commands and trigger links are registered there, so the first
+  // word leaves 29 cycles after it to keep 30 cycles at the ports.
+  localparam int unsigned CAPTURE_TO_OUTPUT = 29;
 
   // selective readout
   localparam int unsigned NUM_HALO_PORTS = 8;

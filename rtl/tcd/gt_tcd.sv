@@ -15,9 +15,12 @@ module gt_tcd
     input  logic                                l1b_tcd_lost,
     input  logic                                l1b_tcd_runs_full,
     input  logic             [   BLOCK_PTR_W:0] evb_tcd_occupancy,
-    // timing broadcast and throttle
+    // timing broadcast and throttle, with the state of the next cycle
     output gt_timing_t                          tcd_timing,
     output gt_throttle_e                        tcd_throttle,
+    output gt_throttle_e                        tcd_throttle_next,
+    // shadow copies applied in the strobe cycle of a BC0 in place
+    output logic                                tcd_csr_apply,
     // status
     output logic                                tcd_csr_running,
     output logic                                tcd_csr_synced,
@@ -196,7 +199,8 @@ module gt_tcd
       .evb_tcd_occupancy   (evb_tcd_occupancy),
       .timing_resync       (strobe_resync),
       .timing_oos          (|oos_cause),
-      .tcd_throttle        (tcd_throttle)
+      .tcd_throttle        (tcd_throttle),
+      .tcd_throttle_next   (tcd_throttle_next)
   );
 
   // broadcast
@@ -214,6 +218,7 @@ module gt_tcd
     tcd_timing.ecr        = ecr_q;
   end
 
+  assign tcd_csr_apply     = bc0_cmd;
   assign tcd_csr_running   = running_q;
   assign tcd_csr_synced    = synced_q;
   assign tcd_csr_oos_cause = oos_cause_q;

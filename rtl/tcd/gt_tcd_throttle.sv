@@ -12,7 +12,8 @@ module gt_tcd_throttle
     // strobe-cycle resync and out-of-sync from the timing logic
     input  logic                                timing_resync,
     input  logic                                timing_oos,
-    output gt_throttle_e                        tcd_throttle
+    output gt_throttle_e                        tcd_throttle,
+    output gt_throttle_e                        tcd_throttle_next
 );
 
   typedef struct packed {
@@ -101,5 +102,6 @@ module gt_tcd_throttle
   end
 
   assign tcd_throttle = state_q;
+  assign tcd_throttle_next = state_d;
 
 endmodule

@@ -87,90 +87,99 @@ module gt_top
     output logic                             irq_o
 );
 
-  logic                                                   rst_sync_n;
+  logic                                                          rst_sync_n;
 
-  gt_timing_t                                             tcd_timing;
-  gt_throttle_e                                           tcd_throttle;
-  logic                                                   tcd_csr_running;
-  logic                                                   tcd_csr_synced;
-  gt_oos_cause_t                                          tcd_csr_oos_cause;
+  logic                                                          fc_strobe_q;
+  logic             [          FC_W-1:0]                         fc_cmd_q;
+  logic             [     NUM_LINKS-1:0][       LINK_WORD_W-1:0] tl_data_q;
+  logic             [     NUM_LINKS-1:0]                         tl_valid_q;
 
-  gt_timing_cfg_t                                         csr_timing_cfg;
-  gt_throttle_cfg_t                                       csr_throttle_cfg;
-  gt_lrx_cfg_t                                            csr_lrx_cfg;
-  gt_bxa_cfg_t                                            csr_bxa_cfg;
-  logic                                                   csr_bxa_hist_start;
-  gt_tpg_cfg_t                                            csr_tpg_cfg;
-  gt_tet_cfg_t                                            csr_tet_cfg;
-  gt_srp_cfg_t                                            csr_srp_cfg;
-  gt_readout_cfg_t                                        csr_readout_cfg;
-  gt_inject_t                                             csr_inject;
-  logic                                                   inject_csr_done;
+  gt_timing_t                                                    tcd_timing;
+  gt_throttle_e                                                  tcd_throttle;
+  gt_throttle_e                                                  tcd_throttle_next;
+  logic                                                          tcd_csr_apply;
+  logic                                                          tcd_csr_running;
+  logic                                                          tcd_csr_synced;
+  gt_oos_cause_t                                                 tcd_csr_oos_cause;
 
-  gt_link_rec_t     [     NUM_LINKS-1:0]                  lrx_bxa_rec;
-  logic             [     NUM_LINKS-1:0]                  lrx_bxa_rec_valid;
-  logic             [     NUM_LINKS-1:0]                  lrx_csr_locked;
-  gt_tl_events_t    [     NUM_LINKS-1:0]                  lrx_csr_events;
+  gt_timing_cfg_t                                                csr_timing_cfg;
+  gt_timing_cfg_t                                                csr_timing_cfg_q;
+  gt_throttle_cfg_t                                              csr_throttle_cfg;
+  gt_lrx_cfg_t                                                   csr_lrx_cfg;
+  gt_bxa_cfg_t                                                   csr_bxa_cfg;
+  logic                                                          csr_bxa_hist_start;
+  gt_tpg_cfg_t                                                   csr_tpg_cfg;
+  gt_tet_cfg_t                                                   csr_tet_cfg;
+  gt_srp_cfg_t                                                   csr_srp_cfg;
+  gt_readout_cfg_t                                               csr_readout_cfg;
+  logic             [     NUM_LINKS-1:0][CHANNELS_PER_TOWER-1:0] csr_force_mask_q;
+  gt_inject_t                                                    csr_inject;
+  logic                                                          inject_csr_done;
 
-  logic                                                   bxa_capture;
-  gt_aligned_t                                            bxa_tpg_aligned;
-  logic                                                   bxa_tpg_valid;
-  logic             [     NUM_LINKS-1:0]                  bxa_csr_mismatch;
-  gt_hist_status_t                                        bxa_csr_hist_status;
-  logic                                                   bxa_csr_delay_write;
-  logic             [     NUM_LINKS-1:0][    DELAY_W-1:0] bxa_csr_delay;
+  gt_link_rec_t     [     NUM_LINKS-1:0]                         lrx_bxa_rec;
+  logic             [     NUM_LINKS-1:0]                         lrx_bxa_rec_valid;
+  logic             [     NUM_LINKS-1:0]                         lrx_csr_locked;
+  gt_tl_events_t    [     NUM_LINKS-1:0]                         lrx_csr_events;
 
-  gt_tower_et_t                                           tpg_et;
-  logic                                                   tpg_et_valid;
-  gt_prim_t                                               tpg_prim;
-  logic                                                   tpg_prim_valid;
+  logic                                                          bxa_capture;
+  gt_aligned_t                                                   bxa_tpg_aligned;
+  logic                                                          bxa_tpg_valid;
+  logic             [     NUM_LINKS-1:0]                         bxa_csr_mismatch;
+  gt_hist_status_t                                               bxa_csr_hist_status;
+  logic                                                          bxa_csr_delay_write;
+  logic             [     NUM_LINKS-1:0][           DELAY_W-1:0] bxa_csr_delay;
 
-  gt_sums_t                                               tet_sums;
-  logic                                                   tet_sums_valid;
+  gt_tower_et_t                                                  tpg_et;
+  logic                                                          tpg_et_valid;
+  gt_prim_t                                                      tpg_prim;
+  logic                                                          tpg_prim_valid;
 
-  gt_halo_t         [NUM_HALO_PORTS-1:0]                  halo_srp_in;
-  gt_halo_t         [NUM_HALO_PORTS-1:0]                  srp_halo_out;
-  gt_srflags_t                                            srp_l1b_flags;
-  logic                                                   srp_l1b_valid;
-  logic             [NUM_HALO_PORTS-1:0]                  srp_csr_halo_missing;
+  gt_sums_t                                                      tet_sums;
+  logic                                                          tet_sums_valid;
 
-  logic             [     NUM_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data;
-  logic             [     NUM_LANES-1:0]                  ttx_lane_valid;
+  gt_halo_t         [NUM_HALO_PORTS-1:0]                         halo_srp_in;
+  gt_halo_t         [NUM_HALO_PORTS-1:0]                         srp_halo_out;
+  gt_srflags_t                                                   srp_l1b_flags;
+  logic                                                          srp_l1b_valid;
+  logic             [NUM_HALO_PORTS-1:0]                         srp_csr_halo_missing;
 
-  logic                                                   l1b_csr_inject_done;
-  gt_slot_bcast_t                                         l1b_rin_bcast;
-  logic                                                   l1b_rin_bcast_valid;
-  logic                                                   l1b_rin_timeout;
-  logic             [        SLOT_W-1:0]                  l1b_rin_timeout_slot;
-  gt_frag_desc_t                                          l1b_evb_desc;
-  logic                                                   l1b_evb_desc_valid;
-  logic             [          SLOT_W:0]                  l1b_tcd_open_slots;
-  logic             [  L1A_FIFO_PTR_W:0]                  l1b_tcd_fifo_count;
-  logic                                                   l1b_tcd_lost;
-  logic                                                   l1b_tcd_runs_full;
-  gt_l1b_events_t                                         l1b_csr_events;
-  logic             [       EVENT_W-1:0]                  l1b_csr_next_event;
+  logic             [     NUM_LANES-1:0][       LINK_WORD_W-1:0] ttx_lane_data;
+  logic             [     NUM_LANES-1:0]                         ttx_lane_valid;
 
-  logic             [     NUM_LINKS-1:0]                  rin_csr_inject_done;
-  gt_close_t        [     NUM_LINKS-1:0]                  rin_evb_close;
-  logic             [     NUM_LINKS-1:0]                  rin_evb_close_valid;
-  gt_rin_meta_t     [     NUM_LINKS-1:0]                  rin_evb_meta;
-  logic             [     NUM_LINKS-1:0]                  rin_evb_rd_gnt;
-  logic             [     NUM_LINKS-1:0]                  rin_evb_rd_valid;
-  gt_derand_entry_t [     NUM_LINKS-1:0]                  rin_evb_rd_data;
-  logic             [     NUM_LINKS-1:0]                  rin_evb_rd_double;
-  gt_rl_events_t    [     NUM_LINKS-1:0]                  rin_csr_events;
+  logic                                                          l1b_csr_inject_done;
+  gt_slot_bcast_t                                                l1b_rin_bcast;
+  logic                                                          l1b_rin_bcast_valid;
+  logic                                                          l1b_rin_timeout;
+  logic             [        SLOT_W-1:0]                         l1b_rin_timeout_slot;
+  gt_frag_desc_t                                                 l1b_evb_desc;
+  logic                                                          l1b_evb_desc_valid;
+  logic             [          SLOT_W:0]                         l1b_tcd_open_slots;
+  logic             [  L1A_FIFO_PTR_W:0]                         l1b_tcd_fifo_count;
+  logic                                                          l1b_tcd_lost;
+  logic                                                          l1b_tcd_runs_full;
+  gt_l1b_events_t                                                l1b_csr_events;
+  logic             [       EVENT_W-1:0]                         l1b_csr_next_event;
 
-  logic             [  NUM_BUILDERS-1:0][     SLOT_W-1:0] evb_rin_meta_slot;
-  logic             [     NUM_LINKS-1:0]                  evb_rin_rd_req;
-  logic             [     NUM_LINKS-1:0][     SLOT_W-1:0] evb_rin_rd_slot;
-  logic             [     NUM_LINKS-1:0][  CHANNEL_W-1:0] evb_rin_rd_entry;
-  logic                                                   evb_release;
-  logic                                                   evb_l1b_desc_pop;
-  logic             [     BLOCK_PTR_W:0]                  evb_occupancy;
-  logic                                                   evb_csr_reject;
+  logic             [     NUM_LINKS-1:0]                         rin_csr_inject_done;
+  gt_close_t        [     NUM_LINKS-1:0]                         rin_evb_close;
+  logic             [     NUM_LINKS-1:0]                         rin_evb_close_valid;
+  gt_rin_meta_t     [     NUM_LINKS-1:0]                         rin_evb_meta;
+  logic             [     NUM_LINKS-1:0]                         rin_evb_rd_gnt;
+  logic             [     NUM_LINKS-1:0]                         rin_evb_rd_valid;
+  gt_derand_entry_t [     NUM_LINKS-1:0]                         rin_evb_rd_data;
+  logic             [     NUM_LINKS-1:0]                         rin_evb_rd_double;
+  gt_rl_events_t    [     NUM_LINKS-1:0]                         rin_csr_events;
 
-  logic                                                   halo_out_unused;
+  logic             [  NUM_BUILDERS-1:0][            SLOT_W-1:0] evb_rin_meta_slot;
+  logic             [     NUM_LINKS-1:0]                         evb_rin_rd_req;
+  logic             [     NUM_LINKS-1:0][            SLOT_W-1:0] evb_rin_rd_slot;
+  logic             [     NUM_LINKS-1:0][         CHANNEL_W-1:0] evb_rin_rd_entry;
+  logic                                                          evb_release;
+  logic                                                          evb_l1b_desc_pop;
+  logic             [     BLOCK_PTR_W:0]                         evb_occupancy;
+  logic                                                          evb_csr_reject;
+
+  logic                                                          halo_out_unused;
 
   // reset synchronizer, released on the second rising edge after rst_n rises
   gt_rst_sync u_rst_sync (
@@ -179,13 +188,46 @@ module gt_top
       .rst_sync_n(rst_sync_n)
   );
 
+  // Fast commands and trigger links are registered together, so the capture
+  // still takes the records that complete in the capture phase of the ports.
+  // Halo words are placed against the tile's own out words and readout
+  // packets against their slots, so those inputs are taken as they arrive.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fc_strobe_q <= 1'b0;
+      fc_cmd_q    <= '0;
+      tl_valid_q  <= '0;
+    end else begin
+      fc_strobe_q <= fc_strobe_i;
+      fc_cmd_q    <= fc_cmd_i;
+      tl_valid_q  <= tl_valid_i;
+    end
+  end
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_tl_port
+    always_ff @(posedge clk) begin
+      if (tl_valid_i[link]) begin
+        tl_data_q[link] <= tl_data_i[LINK_WORD_W*link+:LINK_WORD_W];
+      end
+    end
+  end
+
+  // The active copies load in the strobe cycle of the timing unit, a cycle
+  // ahead of its broadcast. Captures and slot broadcasts read these settings
+  // directly, so they are delayed by that cycle to change where the apply at
+  // the ports puts the change.
+  always_ff @(posedge clk) begin
+    csr_timing_cfg_q <= csr_timing_cfg;
+    csr_force_mask_q <= csr_readout_cfg.force_mask;
+  end
+
   // timing and throttle
   gt_tcd u_tcd (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .fc_tcd_cmd          (fc_cmd_i),
-      .fc_tcd_strobe       (fc_strobe_i),
-      .csr_tcd_timing_cfg  (csr_timing_cfg),
+      .fc_tcd_cmd          (fc_cmd_q),
+      .fc_tcd_strobe       (fc_strobe_q),
+      .csr_tcd_timing_cfg  (csr_timing_cfg_q),
       .csr_tcd_throttle_cfg(csr_throttle_cfg),
       .l1b_tcd_open_slots  (l1b_tcd_open_slots),
       .l1b_tcd_fifo_count  (l1b_tcd_fifo_count),
@@ -194,20 +236,24 @@ module gt_top
       .evb_tcd_occupancy   (evb_occupancy),
       .tcd_timing          (tcd_timing),
       .tcd_throttle        (tcd_throttle),
+      .tcd_throttle_next   (tcd_throttle_next),
+      .tcd_csr_apply       (tcd_csr_apply),
       .tcd_csr_running     (tcd_csr_running),
       .tcd_csr_synced      (tcd_csr_synced),
       .tcd_csr_oos_cause   (tcd_csr_oos_cause)
   );
 
-  assign throttle_o = tcd_throttle;
+  // The timing unit sees the fast commands a cycle after the ports, so the
+  // port shows the state that the unit takes at the next edge.
+  assign throttle_o = tcd_throttle_next;
 
   // trigger link receivers
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_lrx
     gt_lrx u_lrx (
         .clk              (clk),
         .rst_n            (rst_sync_n),
-        .tl_lrx_data      (tl_data_i[LINK_WORD_W*link+:LINK_WORD_W]),
-        .tl_lrx_valid     (tl_valid_i[link]),
+        .tl_lrx_data      (tl_data_q[link]),
+        .tl_lrx_valid     (tl_valid_q[link]),
         .csr_lrx_cfg      (csr_lrx_cfg),
         .lrx_bxa_rec      (lrx_bxa_rec[link]),
         .lrx_bxa_rec_valid(lrx_bxa_rec_valid[link]),
@@ -221,9 +267,9 @@ module gt_top
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .tcd_timing         (tcd_timing),
-      .fc_bxa_strobe      (fc_strobe_i),
-      .fc_bxa_cmd         (fc_cmd_i),
-      .csr_bxa_timing_cfg (csr_timing_cfg),
+      .fc_bxa_strobe      (fc_strobe_q),
+      .fc_bxa_cmd         (fc_cmd_q),
+      .csr_bxa_timing_cfg (csr_timing_cfg_q),
       .csr_bxa_cfg        (csr_bxa_cfg),
       .csr_bxa_hist_start (csr_bxa_hist_start),
       .lrx_bxa_rec        (lrx_bxa_rec),
@@ -294,7 +340,7 @@ module gt_top
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .csr_srp_cfg         (csr_srp_cfg),
-      .csr_srp_orbit_len   (csr_timing_cfg.orbit_len),
+      .csr_srp_orbit_len   (csr_timing_cfg_q.orbit_len),
       .tpg_srp_et          (tpg_et),
       .tpg_srp_valid       (tpg_et_valid),
       .halo_srp_in         (halo_srp_in),
@@ -399,7 +445,7 @@ module gt_top
         .tcd_timing          (tcd_timing),
         .rl_rin_data         (rl_data_i[LINK_WORD_W*link+:LINK_WORD_W]),
         .rl_rin_valid        (rl_valid_i[link]),
-        .csr_rin_force_mask  (csr_readout_cfg.force_mask[link]),
+        .csr_rin_force_mask  (csr_force_mask_q[link]),
         .csr_inject          (csr_inject),
         .rin_csr_inject_done (rin_csr_inject_done[link]),
         .l1b_rin_bcast       (l1b_rin_bcast),
@@ -470,6 +516,7 @@ module gt_top
       .pslverr             (pslverr),
       .irq_o               (irq_o),
       .tcd_timing          (tcd_timing),
+      .tcd_csr_apply       (tcd_csr_apply),
       .csr_timing_cfg      (csr_timing_cfg),
       .csr_throttle_cfg    (csr_throttle_cfg),
       .csr_lrx_cfg         (csr_lrx_cfg),

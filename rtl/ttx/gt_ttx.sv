@@ -13,7 +13,7 @@ module gt_ttx
 );
 
   // The frame is taken from the newest primitives and sums in the snapshot
-  // cycle, so both must arrive between capture + 19 and capture + 26. The
+  // cycle, so both must arrive between capture + 18 and capture + 25. The
   // next snapshot lands before word 7 leaves, so the error bits of word 7
   // are held from the first word on.
   localparam int unsigned SnapshotDelay = CAPTURE_TO_OUTPUT - 3;

@@ -5,6 +5,8 @@ module gt_tcd_chk
     input logic          rst_n,
     input gt_timing_t    tcd_timing,
     input gt_throttle_e  tcd_throttle,
+    input gt_throttle_e  tcd_throttle_next,
+    input logic          tcd_csr_apply,
     input gt_oos_cause_t tcd_csr_oos_cause,
     input logic          l1b_tcd_lost,
     input logic          l1b_tcd_runs_full
@@ -75,6 +77,19 @@ module gt_tcd_chk
   assert property (tcd_timing.bc0 |-> tcd_timing.bunch == '0)
   else $error("bc0 crossing with a nonzero bunch count");
 
+  // the apply leads the BC0 crossing start of the broadcast by one cycle
+  apply_then_bc0_a :
+  assert property (tcd_csr_apply |=> tcd_timing.bc0 && tcd_timing.xing_start)
+  else $error("apply without a BC0 crossing start after it");
+
+  bc0_after_apply_a :
+  assert property (started_q && tcd_timing.bc0 |-> $past(tcd_csr_apply))
+  else $error("BC0 crossing start without an apply before it");
+
+  throttle_next_a :
+  assert property (started_q |=> tcd_throttle == $past(tcd_throttle_next))
+  else $error("throttle state differs from the next state of the cycle before");
+
   throttle_code_a :
   assert property (tcd_throttle inside {THROTTLE_READY, THROTTLE_WARNING, THROTTLE_BUSY,
                                         THROTTLE_FULL, THROTTLE_OUT_OF_SYNC})
@@ -97,6 +112,8 @@ bind gt_tcd gt_tcd_chk u_gt_tcd_chk (
     .rst_n            (rst_n),
     .tcd_timing       (tcd_timing),
     .tcd_throttle     (tcd_throttle),
+    .tcd_throttle_next(tcd_throttle_next),
+    .tcd_csr_apply    (tcd_csr_apply),
     .tcd_csr_oos_cause(tcd_csr_oos_cause),
     .l1b_tcd_lost     (l1b_tcd_lost),
     .l1b_tcd_runs_full(l1b_tcd_runs_full)

@@ -51,11 +51,11 @@ module gt_ttx_chk
       bxa_capture |=> !bxa_capture [* CYCLES_PER_XING - 1])
   else $error("two captures within one crossing");
 
-  // word 0 exactly 30 cycles after the capture, 8 words in a row
+  // word 0 exactly CAPTURE_TO_OUTPUT cycles after the capture, 8 words in a row
   frame_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       bxa_capture |-> ##CAPTURE_TO_OUTPUT ttx_lane_valid[0] [* FrameWords])
-  else $error("frame not sent 30 cycles after its capture");
+  else $error("frame not sent %0d cycles after its capture", CAPTURE_TO_OUTPUT);
 
   logic [CAPTURE_TO_OUTPUT-1:0] capture_history_q;
   always_ff @(posedge clk or negedge rst_n) begin

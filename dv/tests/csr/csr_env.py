@@ -133,9 +133,10 @@ OOS_CAUSE = layout([("strobe_missing", 1, 1), ("strobe_phase", 1, 1), ("bc0_miss
                     ("bc0_early", 1, 1)])
 
 INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "tcd_timing",
-          "inject_csr_done", "tcd_csr_throttle", "tcd_csr_running", "tcd_csr_synced",
-          "tcd_csr_oos_cause", "lrx_csr_locked", "lrx_csr_events", "bxa_csr_mismatch",
-          "bxa_csr_hist_status", "bxa_csr_delay_write", "bxa_csr_delay", "srp_csr_halo_missing",
+          "tcd_csr_apply", "inject_csr_done", "tcd_csr_throttle", "tcd_csr_running",
+          "tcd_csr_synced", "tcd_csr_oos_cause", "lrx_csr_locked", "lrx_csr_events",
+          "bxa_csr_mismatch", "bxa_csr_hist_status", "bxa_csr_delay_write", "bxa_csr_delay",
+          "srp_csr_halo_missing",
           "l1b_csr_events", "l1b_csr_next_event", "rin_csr_events", "evb_csr_reject",
           "evb_csr_occupancy", "axis_csr_tdata", "axis_csr_tlast", "axis_csr_tvalid",
           "axis_csr_tready"]
@@ -145,7 +146,8 @@ TOP_INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", 
 TOP_INPUTS += [f"halo_{d}_in_{s}_i" for d in ("n", "ne", "e", "se", "s", "sw", "w", "nw")
                for s in ("valid", "stamp", "edge")]
 
-APPLY = (1 << TIMING["xing_start"][0]) | (1 << TIMING["bc0"][0])
+# crossing start with BC0 on the timing broadcast, which applies nothing by itself
+BROADCAST_BC0 = (1 << TIMING["xing_start"][0]) | (1 << TIMING["bc0"][0])
 FC_BC0 = 1 << 1
 
 
@@ -219,7 +221,7 @@ class Env:
             await self.cycles(6)
 
     async def apply(self):
-        """Make one apply cycle of the shadow copies: xing_start with bc0 on the unit, a strobe
+        """Make one apply cycle of the shadow copies: the apply input of the unit, or a strobe
         carrying BC0 on the top level, applied in the cycle after the strobe."""
         if self.top:
             if self.strobes is None:
@@ -229,9 +231,9 @@ class Env:
             await self.cycles(2)
         else:
             await RisingEdge(self.dut.clk)
-            self.dut.tcd_timing.value = APPLY
+            self.dut.tcd_csr_apply.value = 1
             await RisingEdge(self.dut.clk)
-            self.dut.tcd_timing.value = 0
+            self.dut.tcd_csr_apply.value = 0
 
     async def command(self, name):
         await self.write_reg("CMD", self.reg("CMD").place(name, 1))

@@ -3,9 +3,9 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from csr_env import (ACTIVE_OFFSET, APPLY, BXA_CFG, INJECT, READOUT_CFG, SEGMENT, SRP_CFG,
-                     TET_CFG, THROTTLE_CFG, THROTTLE_LEVEL, TIMING, TIMING_CFG, TPG_CFG, Env,
-                     layout, member)
+from csr_env import (ACTIVE_OFFSET, BROADCAST_BC0, BXA_CFG, INJECT, READOUT_CFG, SEGMENT,
+                     SRP_CFG, TET_CFG, THROTTLE_CFG, THROTTLE_LEVEL, TIMING, TIMING_CFG, TPG_CFG,
+                     Env, layout, member)
 
 LEVEL = layout(THROTTLE_LEVEL)
 INJECT_CONFIG = 4
@@ -146,9 +146,9 @@ async def apply_at_bc0(dut):
         await write_all(env, model, orbit_len)
         await check_ports(env, model, "staged")
 
-        # bc0 without a crossing start, or a crossing start without bc0, applies nothing
+        # the timing broadcast alone applies nothing, even a crossing start with bc0
         if not env.top:
-            for value in (1 << TIMING["bc0"][0], 1 << TIMING["xing_start"][0]):
+            for value in (1 << TIMING["bc0"][0], 1 << TIMING["xing_start"][0], BROADCAST_BC0):
                 await env.pulse(dut.tcd_timing, value)
         await check_ports(env, model, "no apply")
         for reg, index, addr in env.shadow_words():
@@ -178,9 +178,9 @@ async def write_near_apply(env, addr, data, delay):
             break
     for _ in range(delay):
         await FallingEdge(dut.clk)
-    dut.tcd_timing.value = APPLY
+    dut.tcd_csr_apply.value = 1
     await FallingEdge(dut.clk)
-    dut.tcd_timing.value = 0
+    dut.tcd_csr_apply.value = 0
     await env.apb.wait()
 
 

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 L1A, BC0, RESYNC, ECR = 1, 2, 4, 8
 READY, WARNING, BUSY, FULL, OUT_OF_SYNC = range(5)
@@ -42,6 +42,7 @@ class TimingModel:
         self.timing = dict(unpack(TIMING, 0))
         self.causes = set()
         self.throttle = READY
+        self.apply = False
 
     def cycle(self, strobe, cmd, orbit_len, levels, warn, busy, hyst, lost, runs_full=0):
         length = min(max(orbit_len, 64), 4096)
@@ -61,6 +62,8 @@ class TimingModel:
                 begins = True
         placed = strobe and begins
         carries_bc0 = placed and bool(cmd & BC0)
+        # the register block applies its shadow copies in the strobe cycle of a placed BC0
+        self.apply = carries_bc0
 
         timing = dict(self.timing)
         timing.update(xing_start=int(begins), l1a=int(strobe and bool(cmd & L1A)),
@@ -159,6 +162,12 @@ class Bench:
         self.drive_levels()
         self.model.cycle(strobe, cmd, self.orbit_len, self.levels, self.warn, self.busy, self.hyst,
                          lost, runs_full)
+        # the apply and the next throttle state follow the inputs within the cycle
+        await ReadOnly()
+        assert int(dut.tcd_csr_apply.value) == int(self.model.apply), \
+            f"cycle {self.cycle_count + 1}: apply {dut.tcd_csr_apply.value}"
+        assert int(dut.tcd_throttle_next.value) == self.model.throttle, \
+            f"cycle {self.cycle_count + 1}: next throttle {int(dut.tcd_throttle_next.value)}"
         await FallingEdge(dut.clk)
         self.cycle_count += 1
         got = unpack(TIMING, int(dut.tcd_timing.value))

@@ -5,9 +5,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 TOWERS = 32
-CAPTURE_TO_OUTPUT = 30
+# from the capture inside the block, a cycle behind the capture phase at the ports
+CAPTURE_TO_OUTPUT = 29
 # arrival window of primitives and sums after the capture
-EARLIEST, LATEST = 19, 26
+EARLIEST, LATEST = 18, 25
 
 
 def pack(fields):
