@@ -15,7 +15,7 @@ TESTS = [
 ]
 TESTS += [
     dict(name="trigger_top", toplevel="gt_trigger_tb", filelists=TOP, module="test_top",
-         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3]),
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3, 4, 5]),
 ]
 TESTS += [
     dict(name="trigger_lock", toplevel="gt_trigger_tb", filelists=TOP, module="test_lock",

@@ -46,7 +46,7 @@ async def random_traffic(dut):
     await env.reset()
 
     links = random_links(rng, max_lag=(3, 15, 7)[seed % 3])
-    capture_phase = (2, 5, 7)[seed % 3]
+    capture_phase = (1, 5, 7, 2, 0)[seed % 5]
     config = random_config(rng, orbit_length, links, capture_phase=capture_phase)
     await configure(env, config, DirectConfig(unlock_count=rng.randint(1, 15)))
     source = PulseSource(seed, occupancy=0.08, amplitude=(30, 6000))

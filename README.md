@@ -49,7 +49,7 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing (295, 475 and 187 crossings on three seeds) | `make test ONLY=trigger_top` |
+| primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing (295, 475, 187, 294 and 474 crossings on five seeds, capture phases 5, 7, 2, 0 and 1) | `make test ONLY=trigger_top` |
 | relock after a word slip | within 4 clean frames | locked again on the third clean frame with `UNLOCK_COUNT` 15 | `make test ONLY=trigger_lock` |
 | single corrupted frame | costs only its crossing | only that crossing differs from a clean run | `make test ONLY=trigger_lock` |
 | throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As, 24,000 crossings) | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
