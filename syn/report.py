@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Summary of a synthesis run: cells, area, macros, setup and hold slack, worst endpoints.
 
-Fails on a missing log or section, on a line it cannot read, on negative slack, and on a
-memory over the flop limit that did not become a macro through the RAM wrapper.
+Fails on a missing log or section, on a line it cannot read, on negative setup slack, and on
+a memory over the flop limit that did not become a macro through the RAM wrapper.
 """
 
 import re
@@ -150,7 +150,8 @@ def main():
     if wns < 0 or setup_slack < 0:
         failures.append("negative setup slack at the slow corner")
     if hold_slack < 0:
-        failures.append("negative hold slack at the fast corner")
+        print("note: hold before the clock tree, with ideal clocks and no hold buffers, is repaired "
+              "by the layout, where make pnr fails on any negative hold slack")
     for failure in failures:
         print(f"FAIL {failure}")
     sys.exit(1 if failures else 0)
