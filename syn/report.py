@@ -11,7 +11,7 @@ from collections import Counter
 from pathlib import Path
 
 FLOP_MAX_BITS = 4096
-MACRO_PATH = re.compile(r"\.u_ram\.g_macros\.g_row\[\d+\]\.g_col\[\d+\]\.g_\w+\.u_macro$")
+MACRO_PATH = re.compile(r"\.g_macros\.g_row\[\d+\]\.g_col\[\d+\]\.g_\w+\.u_macro$")
 MACRO_BITS = re.compile(r"fakeram7?_(\d+)x(\d+)$")
 
 
@@ -101,8 +101,8 @@ def macro_instances(netlist):
 
 def sta_slack(path, corner, kind):
     lines = section(sections(path), f"{corner} {kind}", path)
-    slack = number(lines, r"worst slack (-?[\d.]+)", f"{corner} {kind} worst slack")
-    total = number(lines, r"tns (-?[\d.]+)", f"{corner} {kind} total negative slack")
+    slack = number(lines, r"worst slack (?:max|min) (-?[\d.]+)", f"{corner} {kind} worst slack")
+    total = number(lines, r"tns (?:max|min) (-?[\d.]+)", f"{corner} {kind} total negative slack")
     return slack, total
 
 
