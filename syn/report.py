@@ -141,7 +141,8 @@ def main():
     for name, bits in flop_arrays:
         if bits > FLOP_MAX_BITS:
             failures.append(f"array of {bits} bits kept in flops: {name}")
-    print(f"setup, slow corner, synthesis estimate: wns {wns:.1f} ps, tns {tns:.1f} ps")
+    print(f"setup, slow corner, synthesis estimate: worst {worst[0][0]:.1f} ps, wns {wns:.1f} ps, "
+          f"tns {tns:.1f} ps")
     print(f"setup, slow corner, static timing:      worst {setup_slack:.1f} ps, tns {setup_total:.1f} ps")
     print(f"hold, fast corner, static timing:       worst {hold_slack:.1f} ps, tns {hold_total:.1f} ps")
     print("20 worst setup endpoints (synthesis estimate)")
