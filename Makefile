@@ -77,14 +77,15 @@ test:
 	python3 dv/run.py $(if $(ONLY),--only $(ONLY))
 
 # one-line RTL faults of dv/mutants/mutants.tsv, all rows or those of
-# MUTANT_UNITS="unit unit"
+# MUTANT_UNITS="unit unit", with at most MUTANT_JOBS simulator or prover jobs
 MUTANT_UNITS ?=
+MUTANT_JOBS ?=
 mutants:
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)"
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS))
 
 # survivors of the mutant table proved equivalent, listed in dv/mutants/proven.tsv
 mutant-proofs:
-	python3 dv/mutants/prove.py
+	python3 dv/mutants/prove.py $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS))
 
 model:
 	$(MAKE) -C model

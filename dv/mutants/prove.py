@@ -10,7 +10,7 @@ import sys
 import time
 from pathlib import Path
 
-from run import BUILD, HERE, ROOT, locate, read_tsv
+from run import BUILD, HERE, ROOT, locate, read_tsv, unplaced
 
 
 def outcome(workdir):
@@ -46,7 +46,7 @@ def prove(entry, row, jobs, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
     if index is None:
-        return "line gone", 0.0
+        return unplaced(lines, row)[0], 0.0
     line = lines[index]
     indent = line[:len(line) - len(line.lstrip())]
     lines[index] = indent + row["new"] + "\n"

@@ -46,6 +46,14 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+def unplaced(lines, row):
+    """Result and detail of a row that locate cannot place."""
+    copies = sum(line.strip() == row["old"] for line in lines)
+    if copies:
+        return "not placed", f"{row['file']}:{row['line']} has moved and the old text is on {copies} lines"
+    return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+
+
 def classify(output, tree):
     """Result of one runner output: killed, survived, not built, timed out or not run."""
     passed = built_failures = timeouts = unbuilt = 0
@@ -94,7 +102,7 @@ def run_row(row, jobs, timeout):
     lines = target.read_text().splitlines(keepends=True) if target.exists() else []
     index = locate(lines, row)
     if index is None:
-        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", None
+        return (*unplaced(lines, row), None)
     line = lines[index]
     indent = line[:len(line) - len(line.lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -122,7 +130,8 @@ def main():
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
     parser.add_argument("--proven", type=Path, default=HERE / "proven.tsv")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(), help="rows in parallel")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(),
+                        help="simulator runs at once, shared out among the rows")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per row")
     parser.add_argument("--mark", action="store_true",
                         help="mark rows that do not build or whose line is gone in the table")
@@ -151,10 +160,10 @@ def main():
         return 1
 
     jobs = max(1, args.jobs)
-    inner = max(1, (os.cpu_count() or 1) // min(jobs, len(live)))
+    inner = max(1, jobs // min(jobs, len(live)))
     BUILD.mkdir(parents=True, exist_ok=True)
     results = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
+    with ThreadPoolExecutor(max_workers=min(jobs, len(live))) as pool:
         futures = [(row, pool.submit(run_row, row, inner, args.timeout)) for row in live]
         for row, future in futures:
             try:
