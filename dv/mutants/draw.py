@@ -127,8 +127,9 @@ def shares(total, weights):
     return result
 
 
-def quotas(count, pools):
+def quotas(count, pools, controls=None):
     """Rows per unit and class: units by their eligible lines, then half in control."""
+    controls = count // 2 if controls is None else controls
     sizes = {unit: len(pool["control"]) + len(pool["data"]) for unit, pool in pools.items()}
     rows = shares(count, sizes)
 
@@ -143,8 +144,17 @@ def quotas(count, pools):
     control = {unit: rows[unit] // 2 for unit in rows}
     odd = sorted((unit for unit in rows if rows[unit] % 2),
                  key=lambda unit: -len(pools[unit]["control"]) / sizes[unit])
-    for unit in odd[:count // 2 - sum(control.values())]:
+    for unit in odd[:controls - sum(control.values())]:
         control[unit] += 1
+
+    # an added draw can need more or fewer control rows than half of its own
+    order = sorted(rows, key=lambda unit: -len(pools[unit]["control"]) / max(sizes[unit], 1))
+    while sum(control.values()) < controls:
+        unit = next(unit for unit in order if control[unit] < rows[unit])
+        control[unit] += 1
+    while sum(control.values()) > controls:
+        unit = next(unit for unit in reversed(order) if control[unit])
+        control[unit] -= 1
 
     result = {}
     for unit in rows:
@@ -185,13 +195,13 @@ def write_table(table, rows):
         writer.writerows(rows)
 
 
-def draw(count, seed, taken, units):
+def draw(count, seed, taken, units, controls=None):
     candidates = {unit: eligible(unit) for unit in units}
     pools = {unit: {kind: [row for row in rows if not taken & {(row["file"], row["line"]),
                                                                (row["file"], row["old"])}]
                     for kind, rows in candidates[unit].items()}
              for unit in units}
-    quota = quotas(count, pools)
+    quota = quotas(count, pools, controls)
     drawn = []
     for kind in ("control", "data"):
         for unit in units:
@@ -217,7 +227,14 @@ def main():
     units = [unit for unit in UNITS if (ROOT / "rtl" / unit).is_dir()]
     # a drawn line stays taken after it moves or leaves the table
     taken = {(row["file"], row["line"]) for row in rows} | {(row["file"], row["old"]) for row in rows}
-    candidates, drawn = draw(args.add or args.count, args.seed, taken, units)
+    # added rows bring the live rows back to half control
+    count = args.add or args.count
+    controls = None
+    if args.add:
+        live = [row for row in rows if not row.get("status")]
+        have = sum(row["class"] == "control" for row in live)
+        controls = min(max((len(live) + count) // 2 - have, 0), count)
+    candidates, drawn = draw(count, args.seed, taken, units, controls)
 
     last = max((int(row["id"].lstrip("m")) for row in rows), default=0)
     for index, row in enumerate(drawn, last + 1):
