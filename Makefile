@@ -52,7 +52,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test elab mutants mutant-proofs model regs clean
+.PHONY: all lint test elab formal mutants mutant-proofs model regs clean
 all: lint test elab
 
 lint:
@@ -75,6 +75,10 @@ elab:
 # ONLY=name[,name] runs only those tests
 test:
 	python3 dv/run.py $(if $(ONLY),--only $(ONLY))
+
+# SymbiYosys proofs of formal/proofs.py, ONLY=name[,name] runs a subset
+formal:
+	python3 formal/run.py $(if $(ONLY),--only $(ONLY))
 
 # one-line RTL faults of dv/mutants/mutants.tsv, all rows or those of
 # MUTANT_UNITS="unit unit"

@@ -1,0 +1,25 @@
+[tasks]
+hold
+cause
+cover
+
+[options]
+hold: mode prove
+cause: mode prove
+cover: mode cover
+cover: depth 12
+
+[engines]
+hold: abc pdr
+cause: abc pdr
+cover: smtbmc yices
+
+[script]
+hold: read_slang -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=0
+cause: read_slang -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=1
+cover: read_slang -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=2
+prep -top gt_tcd_throttle_fv
+
+[files]
+rtl ../../rtl
+gt_tcd_throttle_fv.sv
