@@ -3,6 +3,12 @@
 # counterexample, which is reported and kept out of the count.
 
 PROOFS = [
+    # every L1A gives exactly one descriptor, in order
+    dict(name="l1b_order", sby="order/l1b_order.sby", task="order"),
+    dict(name="l1b_classes", sby="order/l1b_order.sby", task="classes"),
+    dict(name="l1b_order_cover", sby="order/l1b_order.sby", task="cover"),
+    dict(name="evb_queue", sby="order/evb_queue.sby", task="eight"),
+    dict(name="evb_queue_cover", sby="order/evb_queue.sby", task="cover"),
     # throttle
     dict(name="throttle_hold", sby="throttle/throttle.sby", task="hold"),
     dict(name="throttle_cause", sby="throttle/throttle.sby", task="cause",

@@ -1,0 +1,26 @@
+[tasks]
+order
+classes
+cover
+
+[options]
+order: mode bmc
+order: depth 12
+classes: mode prove
+classes: depth 3
+cover: mode cover
+cover: depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+order: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0
+cover: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0
+classes: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=1
+cutpoint gt_l1b_order_fv/w:u_events.fifo_rdata
+prep -top gt_l1b_order_fv
+
+[files]
+rtl ../../rtl
+gt_l1b_order_fv.sv
