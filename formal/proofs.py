@@ -9,6 +9,11 @@ PROOFS = [
     dict(name="l1b_order_cover", sby="order/l1b_order.sby", task="cover"),
     dict(name="evb_queue", sby="order/evb_queue.sby", task="eight"),
     dict(name="evb_queue_cover", sby="order/evb_queue.sby", task="cover"),
+    # exclusive ownership of the event slots
+    dict(name="l1b_slots", sby="slots/l1b_slots.sby", task="prove"),
+    dict(name="l1b_slots_cover", sby="slots/l1b_slots.sby", task="cover"),
+    dict(name="rin_slots", sby="slots/rin_slots.sby", task="prove"),
+    dict(name="rin_slots_cover", sby="slots/rin_slots.sby", task="cover"),
     # throttle
     dict(name="throttle_hold", sby="throttle/throttle.sby", task="hold"),
     dict(name="throttle_cause", sby="throttle/throttle.sby", task="cause",
