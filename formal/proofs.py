@@ -14,6 +14,9 @@ PROOFS = [
     dict(name="l1b_slots_cover", sby="slots/l1b_slots.sby", task="cover"),
     dict(name="rin_slots", sby="slots/rin_slots.sby", task="prove"),
     dict(name="rin_slots_cover", sby="slots/rin_slots.sby", task="cover"),
+    # block FIFOs
+    dict(name="evb_fifo", sby="fifo/evb_fifo.sby", task="prove"),
+    dict(name="evb_fifo_cover", sby="fifo/evb_fifo.sby", task="cover"),
     # throttle
     dict(name="throttle_hold", sby="throttle/throttle.sby", task="hold"),
     dict(name="throttle_cause", sby="throttle/throttle.sby", task="cause",
