@@ -3,6 +3,11 @@
 # counterexample, which is reported and kept out of the count.
 
 PROOFS = [
+    # progress within a bound, with slot release
+    dict(name="evb_out", sby="progress/evb_out.sby", task="prove"),
+    dict(name="evb_slots_cover", sby="progress/evb_slots.sby", task="cover"),
+    dict(name="evb_slots", sby="progress/evb_slots.sby", task="prove"),
+    dict(name="evb_out_cover", sby="progress/evb_out.sby", task="cover"),
     # every L1A gives exactly one descriptor, in order
     dict(name="l1b_order", sby="order/l1b_order.sby", task="order"),
     dict(name="l1b_classes", sby="order/l1b_order.sby", task="classes"),
