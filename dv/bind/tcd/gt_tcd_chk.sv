@@ -1,11 +1,14 @@
 module gt_tcd_chk
   import gt_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input gt_timing_t    tcd_timing,
-    input gt_throttle_e  tcd_throttle,
-    input gt_oos_cause_t tcd_csr_oos_cause
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic          [FC_W-1:0] fc_tcd_cmd,
+    input logic                     fc_tcd_strobe,
+    input logic                     l1b_tcd_lost,
+    input gt_timing_t               tcd_timing,
+    input gt_throttle_e             tcd_throttle,
+    input gt_oos_cause_t            tcd_csr_oos_cause
 );
 
   default clocking cb @(posedge clk);
@@ -82,11 +85,74 @@ module gt_tcd_chk
   assert property ((|tcd_csr_oos_cause) |-> tcd_throttle == THROTTLE_OUT_OF_SYNC)
   else $error("out-of-sync cause without the out-of-sync state");
 
+  // Losses and out-of-sync causes since the last resync strobe. A loss shows
+  // two cycles after its L1A strobe, so one within two cycles of a resync
+  // belongs to an L1A before it. A cause shows one cycle late on its port.
+  logic resync_strobe;
+  logic resync_strobe_q;
+  logic lost_pending;
+  logic lost_pending_q;
+  logic oos_pending;
+  logic oos_pending_q;
+  logic sticky;
+
+  assign resync_strobe = fc_tcd_strobe && fc_tcd_cmd[FC_RESYNC];
+  assign lost_pending = (l1b_tcd_lost && !resync_strobe_q && !resync_strobe)
+      || (lost_pending_q && !resync_strobe);
+  assign oos_pending = (|tcd_csr_oos_cause) || (oos_pending_q && !resync_strobe_q);
+  assign sticky = tcd_throttle == THROTTLE_FULL || tcd_throttle == THROTTLE_OUT_OF_SYNC;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_strobe_q <= 1'b0;
+      lost_pending_q  <= 1'b0;
+      oos_pending_q   <= 1'b0;
+    end else begin
+      resync_strobe_q <= resync_strobe;
+      lost_pending_q  <= lost_pending;
+      oos_pending_q   <= oos_pending;
+    end
+  end
+
+  full_holds_a :
+  assert property (sticky && !resync_strobe |=> sticky)
+  else $error("FULL or OUT_OF_SYNC left without a resync");
+
+  oos_holds_a :
+  assert property (tcd_throttle == THROTTLE_OUT_OF_SYNC && !resync_strobe
+                   |=> tcd_throttle == THROTTLE_OUT_OF_SYNC)
+  else $error("OUT_OF_SYNC left without a resync");
+
+  lost_full_a :
+  assert property (lost_pending_q |-> sticky)
+  else $error("throttle below FULL with a lost L1A since the last resync");
+
+  oos_shown_a :
+  assert property (oos_pending |-> tcd_throttle == THROTTLE_OUT_OF_SYNC)
+  else $error("throttle not OUT_OF_SYNC after an out-of-sync cause");
+
+  // A resync strobe one or two cycles after the strobe of a lost L1A leaves
+  // FULL set, which this rule reports. Only the test that keeps the case as a
+  // known issue enables it, so the other tests of the unit stay usable.
+  bit check_full_cause;
+  initial check_full_cause = $test$plusargs("gt_check_full_cause");
+
+  full_cause_a :
+  assert property (check_full_cause && tcd_throttle == THROTTLE_FULL |-> lost_pending_q)
+  else $error("throttle FULL without a lost L1A since the last resync");
+
+  oos_cause_a :
+  assert property (tcd_throttle == THROTTLE_OUT_OF_SYNC |-> oos_pending)
+  else $error("throttle OUT_OF_SYNC without a cause since the last resync");
+
 endmodule
 
 bind gt_tcd gt_tcd_chk u_gt_tcd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .fc_tcd_cmd       (fc_tcd_cmd),
+    .fc_tcd_strobe    (fc_tcd_strobe),
+    .l1b_tcd_lost     (l1b_tcd_lost),
     .tcd_timing       (tcd_timing),
     .tcd_throttle     (tcd_throttle),
     .tcd_csr_oos_cause(tcd_csr_oos_cause)

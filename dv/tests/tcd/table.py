@@ -4,4 +4,8 @@ TESTS = [
     dict(name="tcd_smoke", toplevel="gt_tcd", filelists=TCD, module="test_tcd", seeds=[1, 2]),
     dict(name="tcd_two_state", toplevel="gt_tcd", filelists=TCD, module="test_tcd", seeds=[3],
          two_state="gt_tcd"),
+    dict(name="tcd_full_cause", toplevel="gt_tcd", filelists=TCD, module="test_tcd", seeds=[2],
+         plusargs=["+gt_check_full_cause"],
+         known_issue="FULL stays set after a resync strobe that comes one or two cycles after "
+         "the loss of an L1A of the crossing before"),
 ]
