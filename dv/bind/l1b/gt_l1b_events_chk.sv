@@ -5,6 +5,10 @@ module gt_l1b_events_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic                             flush,
+    input logic                             ecr,
+    input gt_throttle_e                     throttle,
+    input logic                             slots_free,
+    input logic                             slots_alloc,
     input logic                             l1a,
     input logic                             l1a_accept,
     input logic                             l1a_lost,
@@ -104,12 +108,107 @@ module gt_l1b_events_chk
       |-> desc.event_number == runs_first)
   else $error("L1A FIFO head and run queue disagree on the event number");
 
+  // Every L1A gives exactly one descriptor, in order, with its own number
+  // since the last resync or ECR. The expected descriptors wait in L1A order
+  // in a ring, and a resync turns every pending one into a flushed one.
+  localparam int unsigned RingW = 12;
+  localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
+
+  logic [EVENT_W-1:0] expected_number_q[2**RingW];
+  gt_event_type_e expected_type_q[2**RingW];
+  logic [RingW-1:0] expected_head_q;
+  logic [RingW-1:0] expected_tail_q;
+  logic [RingW-1:0] flushed_ahead_q;
+  logic [EVENT_W-1:0] next_number_q;
+  logic lost_state_q;
+  logic [FifoCountW-1:0] entries_q;
+
+  logic [RingW-1:0] flushed_ahead;
+  logic [EVENT_W-1:0] next_number;
+  logic lost_state;
+  logic [FifoCountW-1:0] entries;
+  logic lost_expected;
+  logic normal_expected;
+  gt_event_type_e expected_type;
+  gt_event_type_e head_type;
+  logic pop;
+  logic pending;
+
+  assign pop = desc_pop && desc_valid;
+  assign pending = expected_head_q != expected_tail_q;
+  assign flushed_ahead = flush ? expected_tail_q - expected_head_q : flushed_ahead_q;
+  assign lost_state = lost_state_q && !flush;
+  assign entries = flush ? '0 : entries_q;
+  assign next_number = (flush || (ecr && !lost_state)) ? '0 : next_number_q;
+  assign lost_expected = !flush && (lost_state || entries == FifoCountW'(L1A_FIFO_DEPTH));
+  assign normal_expected = !lost_expected && slots_free
+      && (flush || throttle == THROTTLE_READY || throttle == THROTTLE_WARNING);
+  assign expected_type = lost_expected ? EVENT_LOST : normal_expected ? EVENT_NORMAL : EVENT_EMPTY;
+  assign head_type = (flushed_ahead != '0) ? EVENT_FLUSHED : expected_type_q[expected_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_head_q <= '0;
+      expected_tail_q <= '0;
+      flushed_ahead_q <= '0;
+      next_number_q   <= '0;
+      lost_state_q    <= 1'b0;
+      entries_q       <= '0;
+    end else begin
+      expected_head_q <= expected_head_q + RingW'(pop && pending);
+      expected_tail_q <= expected_tail_q + RingW'(l1a);
+      flushed_ahead_q <= flushed_ahead - RingW'(pop && flushed_ahead != '0);
+      next_number_q <= l1a ? next_number + 1'b1 : next_number;
+      lost_state_q <= lost_state || (l1a && lost_expected);
+      entries_q       <= entries + FifoCountW'(l1a && !lost_expected)
+          - FifoCountW'(pop && (head_type == EVENT_NORMAL || head_type == EVENT_EMPTY));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1a) begin
+      expected_number_q[expected_tail_q] <= next_number;
+      expected_type_q[expected_tail_q]   <= expected_type;
+    end
+  end
+
+  l1a_class_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1a |-> l1a_lost == lost_expected && slots_alloc == normal_expected)
+  else $error("L1A lost, normal or empty against the rules");
+
+  descriptor_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> pending)
+  else $error("descriptor without a pending L1A");
+
+  descriptor_type_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> desc.event_type == head_type)
+  else $error("descriptor of type %0d, expected %0d", desc.event_type, head_type);
+
+  descriptor_number_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && !runs_renumbered |-> desc.event_number == expected_number_q[expected_head_q])
+  else
+    $error(
+        "descriptor of event %0d, expected %0d",
+        desc.event_number,
+        expected_number_q[expected_head_q]
+    );
+
+  expected_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) expected_tail_q - expected_head_q != '1)
+  else $error("checker ring of expected descriptors overflows");
+
 endmodule
 
 bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
+    .ecr            (tcd_timing.ecr),
+    .throttle       (tcd_throttle),
+    .slots_free     (slots_events_free),
+    .slots_alloc    (events_slots_alloc),
     .l1a            (l1a),
     .l1a_accept     (l1a_accept),
     .l1a_lost       (l1a_lost),

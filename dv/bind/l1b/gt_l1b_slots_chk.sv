@@ -1,18 +1,23 @@
 module gt_l1b_slots_chk
   import gt_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              flush,
-    input logic              alloc,
-    input logic [SLOT_W-1:0] alloc_slot,
-    input logic              release_request,
-    input logic [SLOT_W-1:0] head,
-    input logic [  SLOT_W:0] open_count,
-    input logic              bcast,
-    input logic [SLOT_W-1:0] bcast_slot,
-    input logic              timeout,
-    input logic [SLOT_W-1:0] timeout_slot
+    input logic               clk,
+    input logic               rst_n,
+    input logic               flush,
+    input logic               alloc,
+    input logic [ SLOT_W-1:0] alloc_slot,
+    input logic [EVENT_W-1:0] alloc_event,
+    input logic               free,
+    input logic               release_request,
+    input logic [ SLOT_W-1:0] head,
+    input logic [   SLOT_W:0] open_count,
+    input logic               bcast,
+    input logic [ SLOT_W-1:0] bcast_slot,
+    input logic               timeout,
+    input logic [ SLOT_W-1:0] timeout_slot,
+    input logic               bcast_out_valid,
+    input logic [ SLOT_W-1:0] bcast_out_slot,
+    input logic [EVENT_W-1:0] bcast_out_event
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -87,6 +92,55 @@ module gt_l1b_slots_chk
       timeout && !flush |-> broadcast_q[timeout_slot] && !timed_out_q[timeout_slot])
   else $error("time-out of slot %0d, not open or already timed out", timeout_slot);
 
+  // Ring order as seen at the ports. Slots are taken after the newest held
+  // one and broadcast in the same order, each with the event that took it.
+  logic [SLOT_W-1:0] ring_head_q;
+  logic [SLOT_W:0] ring_count_q;
+  logic [SLOT_W:0] ring_sent_q;
+  logic [NUM_SLOTS-1:0][EVENT_W-1:0] ring_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_head_q  <= '0;
+      ring_count_q <= '0;
+      ring_sent_q  <= '0;
+    end else if (flush) begin
+      ring_head_q  <= '0;
+      ring_count_q <= (SLOT_W + 1)'(alloc);
+      ring_sent_q  <= '0;
+    end else begin
+      ring_head_q  <= ring_head_q + SLOT_W'(release_slot);
+      ring_count_q <= ring_count_q + (SLOT_W + 1)'(alloc) - (SLOT_W + 1)'(release_slot);
+      ring_sent_q  <= ring_sent_q + (SLOT_W + 1)'(bcast_out_valid) - (SLOT_W + 1)'(release_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      ring_event_q[alloc_slot] <= alloc_event;
+    end
+  end
+
+  free_slots_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q |-> free == (flush || ring_count_q < (SLOT_W + 1)'(NUM_SLOTS)))
+  else $error("free slot report disagrees with the ring");
+
+  alloc_ring_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> alloc_slot == (flush ? '0 : ring_head_q + SLOT_W'(ring_count_q)))
+  else $error("slot %0d taken out of ring order", alloc_slot);
+
+  bcast_ring_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcast_out_valid && !flush |-> bcast_out_slot == ring_head_q + SLOT_W'(ring_sent_q))
+  else $error("slot %0d broadcast out of ring order", bcast_out_slot);
+
+  bcast_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcast_out_valid && !flush |-> bcast_out_event == ring_event_q[bcast_out_slot])
+  else $error("slot %0d broadcast with another event", bcast_out_slot);
+
 endmodule
 
 bind gt_l1b_slots gt_l1b_slots_chk u_gt_l1b_slots_chk (
@@ -95,11 +149,16 @@ bind gt_l1b_slots gt_l1b_slots_chk u_gt_l1b_slots_chk (
     .flush          (events_slots_flush),
     .alloc          (events_slots_alloc),
     .alloc_slot     (slots_events_slot),
+    .alloc_event    (events_slots_event_number),
+    .free           (slots_events_free),
     .release_request(evb_l1b_release),
     .head           (head_q),
     .open_count     (open_count_q),
     .bcast          (bcast_fire),
     .bcast_slot     (bcast_slot),
     .timeout        (timeout_fire),
-    .timeout_slot   (timeout_slot)
+    .timeout_slot   (timeout_slot),
+    .bcast_out_valid(l1b_rin_bcast_valid),
+    .bcast_out_slot (l1b_rin_bcast.slot),
+    .bcast_out_event(l1b_rin_bcast.event_number)
 );
