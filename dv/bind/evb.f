@@ -1,3 +1,4 @@
+evb/gt_evb_queue_chk.sv
 evb/gt_evb_core_chk.sv
 evb/gt_evb_slots_chk.sv
 evb/gt_evb_filter_chk.sv

@@ -225,6 +225,32 @@ module gt_evb_out_chk
       |-> out_build_decision_pop)
   else $error("decision not popped");
 
+  // A waiting descriptor is popped within three cycles after the end of the
+  // fragment in transmission, while the output, the decision and the blocks
+  // are ready. The formal proof of the output handler gives this bound.
+  logic pop_ready;
+  logic [FRAG_LEN_W-1:0] pop_wait_q;
+  logic [FRAG_LEN_W-1:0] frag_len_q;
+
+  assign pop_ready = m_axis_tready && build_out_decision_valid && (&build_out_len_valid)
+      && (&build_out_beat_valid) && !resync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_wait_q <= '0;
+      frag_len_q <= FRAG_LEN_W'(2);
+    end else begin
+      pop_wait_q <= (l1b_evb_desc_valid && !evb_l1b_desc_pop && pop_ready) ? pop_wait_q + 1'b1 : '0;
+      if (frag_start) begin
+        frag_len_q <= words[3][FRAG_LEN_W-1:0];
+      end
+    end
+  end
+
+  pop_progress_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pop_wait_q) < 32'(frag_len_q) + 3)
+  else $error("descriptor waits %0d cycles with the output ready", pop_wait_q);
+
   // block streams, one builder at a time, each block opening with its header word
   len_pop_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n)

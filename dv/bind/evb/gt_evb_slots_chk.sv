@@ -149,6 +149,63 @@ module gt_evb_slots_chk
   assert property (@(posedge clk) disable iff (!rst_n) !release_collision)
   else $error("close or sum into the slot being released");
 
+  // Closes of every link as they arrive, and the waits for a decision and a
+  // release. The bounds are those that the formal proof of the slot table
+  // and the filter gives.
+  localparam int unsigned DecideBound = 17;
+  localparam int unsigned ReleaseBound = 2;
+
+  logic [NUM_SLOTS-1:0][NUM_LINKS-1:0] link_closed_q;
+  logic [7:0] decide_wait_q;
+  logic [7:0] release_wait_q;
+  logic decide_due;
+  logic release_due;
+
+  assign decide_due = (&link_closed_q[decide_next_q]) && !decided_q[decide_next_q]
+      && !filter_slots_decide;
+  assign release_due = decided_q[release_next_q] && (&passed_q[release_next_q]) && !evb_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_closed_q  <= '0;
+      decide_wait_q  <= '0;
+      release_wait_q <= '0;
+    end else if (tcd_resync) begin
+      link_closed_q  <= '0;
+      decide_wait_q  <= '0;
+      release_wait_q <= '0;
+    end else begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (rin_evb_close_valid[link]) begin
+          link_closed_q[rin_evb_close[link].slot][link] <= 1'b1;
+        end
+      end
+      if (evb_release) begin
+        link_closed_q[release_next_q] <= '0;
+      end
+      decide_wait_q  <= decide_due ? decide_wait_q + 1'b1 : '0;
+      release_wait_q <= release_due ? release_wait_q + 1'b1 : '0;
+    end
+  end
+
+  decide_all_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filter_slots_decide |-> &link_closed_q[filter_slots_slot])
+  else $error("decision of slot %0d before every link closed it", filter_slots_slot);
+
+  release_all_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_release |-> &link_closed_q[release_next_q])
+  else $error("release of slot %0d before every link closed it", release_next_q);
+
+  decide_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_wait_q < 8'(DecideBound))
+  else $error("slot %0d closed everywhere but undecided too long", decide_next_q);
+
+  release_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_wait_q < 8'(ReleaseBound))
+  else $error("slot %0d decided and passed but not released", release_next_q);
+
   release_not_in_resync_a :
   assert property (@(posedge clk) disable iff (!rst_n) tcd_resync |-> !evb_release);
 

@@ -136,6 +136,11 @@ module gt_rin_chk
       zs_write_valid |-> allocated_q[write_slot] && !closed_q[write_slot])
   else $error("derandomizer write into a slot that is not open");
 
+  write_not_closing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zs_write_valid && rin_evb_close_valid |-> rin_evb_close.slot != write_slot)
+  else $error("derandomizer write into the slot that this link closes");
+
   write_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       zs_write_valid |-> written_q[write_slot] < (CHANNEL_W + 1)'(EntryLimit))
