@@ -1,0 +1,103 @@
+Formal proofs
+=============
+
+The proofs check, with SymbiYosys, the rules of the readout path that random simulation reaches least often: the order and number of descriptors, the ownership of the eight event slots, the block FIFOs, progress within a bound and the sticky throttle states. Each proof has its own harness under ``formal/``, which instantiates the RTL modules that hold the property, drives their inputs freely and constrains them only by what the specification or the neighbouring unit guarantees. The harness states those guarantees as assumptions and the property as assertions.
+
+A harness follows one symbolic item rather than keeping a full scoreboard. The item is chosen by a free input (one L1A, one beat of a block, one queue entry) or is an arbitrary constant, so a proof holds for every item. Flops start from any value, and the first cycle of every trace is a reset.
+
+Unbounded proofs use k-induction (``smtbmc`` with Bitwuzla or Yices) or property-directed reachability (``abc pdr``). Where k-induction needs them, a harness adds lemmas that tie its own state to the RTL state, and each lemma is proved together with the property. Every harness also has a cover run, which shows that the assumptions leave the interesting cases reachable.
+
+Running
+-------
+
+``make formal`` runs every proof of ``formal/proofs.py`` with ``formal/run.py``, two at a time, and prints one line per proof and a closing ``N passed, N failed`` line. ``make formal ONLY=name[,name]`` runs a subset. Each run has its folder ``build/formal/<name>/`` and its log ``build/formal/<name>.log``. A counterexample, an undecided or timed-out proof, an unreached cover point and a tool error all fail the run. A proof listed with a ``known_issue`` is reported as known when it ends in a counterexample, and is left out of the count.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 16 12 32
+
+   * - Proof
+     - Property
+     - Modules and sizes
+     - Depth
+     - Assumptions
+   * - ``l1b_order``
+     - The tracked L1A gives exactly one descriptor, in its place among the pending L1As, with its own event number (unless its run is marked renumbered) and the type that its class and any later resync give it. No descriptor is shown without a pending L1A.
+     - ``gt_l1b_events`` and ``gt_l1b_runs`` at full size, the L1A FIFO RAM replaced by a model of its event number and type fields
+     - bounded, 12 cycles
+     - Crossings of eight cycles, cut short only by a resync. L1A and ECR come at a crossing start, the record of a crossing is decoded in its fourth cycle, and the output handler pops only a shown descriptor.
+   * - ``l1b_classes``
+     - An L1A is lost exactly when the L1A FIFO holds 64 entries or an earlier L1A since the resync was lost. Normal events, and only they, take a slot. The FIFO count equals the entries held.
+     - as ``l1b_order``
+     - unbounded
+     - as ``l1b_order``
+   * - ``evb_queue``
+     - The tracked entry of the decision and length queue leaves exactly once, after the entries ahead of it. The empty and full flags match the entries held.
+     - ``gt_evb_queue`` with 8 entries of 4 bits
+     - unbounded
+     - The tracked value is pushed once.
+   * - ``l1b_slots``
+     - A slot is taken only when free, in ring order, and the free report is right. Each taken slot is broadcast once, in ring order, after its flags, with the event that took it. A time-out concerns a broadcast slot, once.
+     - ``gt_l1b_slots``, 8 slots
+     - unbounded
+     - Slots are taken only when reported free, flags come once for a held slot, and a release frees the oldest slot after its broadcast, never in a resync cycle.
+   * - ``rin_slots``
+     - A readout input closes a slot once, and only while it holds it. Its derandomizer is written only in a held slot that it has not closed, and never in the slot that it closes in that cycle.
+     - ``gt_rin_slots`` and ``gt_rin_zs`` of one link
+     - unbounded
+     - Broadcasts come in ring order into a free slot, a time-out concerns a held slot once, and a release frees the oldest slot after this link closed it. Tokens come in the order of the parser (tag right after a header, data and end inside a packet), a resync stops the token of its cycle and the rest of the packet is dropped.
+   * - ``evb_fifo``
+     - A beat leaves only after its block is published. The tracked beat leaves once, in its place, with the data written to it. The next block starts right after the published ones, so an abort frees exactly the rows of its block, the occupancy equals the beats held, and a new block never covers a row that holds a beat not yet taken.
+     - ``gt_evb_fifo`` at full size, the RAM replaced by a model of the tracked row
+     - unbounded
+     - The builder reserves only with room and a length set one cycle before, not in the cycle after a publish, writes only on even cycles inside its block, and rewrites the last beat of the block before unchanged when its own block starts in the same row. Lengths are popped only when present.
+   * - ``evb_slots``
+     - The filter decides only the oldest undecided slot, once every link has closed it, and within 17 cycles of its last close. A slot is released only when closed by every link, decided and passed by every builder, and within 2 cycles of that.
+     - ``gt_evb_slots`` and ``gt_evb_filter``, 32 links and 4 builders
+     - unbounded
+     - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). Builders pass a decided slot once each, in ring order.
+   * - ``evb_out``
+     - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus three cycles, which is at most 23 cycles.
+     - ``gt_evb_out`` with blocks of 1 to 3 beats
+     - unbounded
+     - The descriptor type and number, the decision's reject bit and the block lengths stay until taken.
+   * - ``throttle_hold``
+     - FULL and OUT_OF_SYNC hold until a resync strobe. The state is never below FULL while an L1A lost since the last resync is pending, and is OUT_OF_SYNC after every cause.
+     - ``gt_tcd``
+     - unbounded
+     - The lost report comes two cycles after the strobe of its L1A, never for an L1A whose strobe carried resync.
+   * - ``throttle_cause``
+     - FULL is shown only after an L1A lost since the last resync, OUT_OF_SYNC only after a cause since then.
+     - ``gt_tcd``
+     - unbounded
+     - as ``throttle_hold``
+
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound) and ``gt_tcd_chk``. Checker ``full_cause_a`` runs only in the test ``tcd_full_cause``, because it fails on the known issue below.
+
+What the proofs leave out
+-------------------------
+
+* ``l1b_order`` is bounded. Twelve cycles reach resyncs in any cycle, event-counter resets, flushed runs and several pending L1As, but neither a full L1A FIFO nor a full run queue, so lost events and run merges are covered only by ``l1b_classes`` and by simulation. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
+* ``evb_queue`` runs at 8 entries. The RTL uses 64, and the queue is generic in its depth.
+* The slot proofs are joined by their assumptions: ``l1b_slots`` gives the ring order that ``rin_slots`` assumes, and ``evb_slots`` gives the release after every close that both assume. The block builders and the derandomizer reads are not part of them.
+* ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
+* ``evb_out`` limits blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
+* The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
+
+Results
+-------
+
+All proofs pass and every cover run reaches its cases, except ``throttle_cause``, which is a known issue. The whole run took about 5 minutes of wall time with two proofs at a time, on an 8-core machine that other jobs kept at a load average of 15 to 20. The longest proofs were ``evb_out`` (about 2.5 minutes) and the cover run of ``evb_slots`` (about 2.5 minutes).
+
+Known issue
+~~~~~~~~~~~
+
+``throttle_cause`` ends in a counterexample. The lost report of an L1A comes two cycles after its strobe. If a strobe carrying resync comes in between, the report arrives in or after the resync cycle and sets FULL again, although the L1A belongs to the sequence that the resync flushed. The latency buffer has already left its lost state, so every later L1A becomes an empty event until the next resync. The shortest case is:
+
+* cycle 1, a strobe with L1A while the L1A FIFO is full, so the L1A is lost,
+* cycle 2, a strobe with resync,
+* cycle 3, the lost report of the L1A of cycle 1,
+* from cycle 4, the throttle is FULL until the next resync, where READY is expected.

@@ -29,7 +29,7 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 - Four row builders that publish only after the readout energy filter has decided, and an output handler with CRC-32 trailers, backpressure and truncation at resync.
 - APB4 registers with staging, active and last-applied copies, parity scrub, error counters and a spy buffer.
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
+The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the formal proofs [doc/formal.rst](doc/formal.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
 
 ## Build and test
 
@@ -37,13 +37,14 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 make lint     # Verilator -Wall and slang on every shipped build
 make test     # self-checking unit and top-level tests
 make elab     # synthesis read of every build: no latch, loop, undriven or multiply driven net
+make formal   # SymbiYosys proofs of event order, slot ownership, block FIFOs, progress and throttle
 make mutants  # deliberate one-line test bugs, each run against the test that should catch it
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch
 make model    # Murphi model of the event-slot protocol (outside CI)
 make regs     # regenerate the register package, C header and register manual
 ```
 
-CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab mutant-proofs mutants` and then `make test`.
+CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab mutant-proofs mutants`, then `make formal` and `make test`.
 
 ## Measured results
 
@@ -58,6 +59,7 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 | suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact | same |
 | mutants | every row killed or proved equivalent, at most two waived | 26 of 30 killed by their tests, 4 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765 and 531,061 states, no violation, 25 s and 31 s | `make model` |
+| formal proofs | every proof passes, a bounded one states its depth | 9 of 10 proofs pass (8 unbounded, 1 bounded at 12 cycles) and all 8 cover runs reach their cases, in about 5 minutes with two at a time; `throttle_cause` fails (known issue) | `make formal` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
 Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
@@ -68,4 +70,6 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - With an orbit length that is not a multiple of 16, halo ring entries of the last `N mod 16` bunches of an orbit are shared with bunches 0 onward, and when that remainder is below the halo deadline one crossing of each pair is counted missing and its edge towers are forced. This widens readout and never narrows it.
 - The Murphi output model checks slightly looser lost-L1A rules than the RTL follows (every L1A lost until resync after one loss, event-counter reset deferred while FULL). The differences are listed in doc/event_protocol.rst, and the output model has not been rerun with the RTL's rules. A full run queue does not force the throttle to FULL.
 - The port `csr_rin_timeout` of the readout input is unused, because slot timeouts are generated centrally in the latency buffer.
-- Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
+- A resync strobe one or two cycles after the strobe of an L1A that is lost leaves the throttle FULL after the resync, so every later L1A becomes an empty event until the next resync. The proof `throttle_cause` and the test `tcd_full_cause` fail on it.
+- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue.
+- Coverage (line, branch and cover points) and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
