@@ -90,7 +90,7 @@ What the proofs leave out
 Results
 -------
 
-All proofs pass and every cover run reaches its cases, except ``throttle_cause``, which is a known issue. The whole run took about 5 minutes of wall time with two proofs at a time, on an 8-core machine that other jobs kept at a load average of 15 to 20. The longest proofs were ``evb_out`` (about 2.5 minutes) and the cover run of ``evb_slots`` (about 2.5 minutes).
+All proofs pass and every cover run reaches its cases, except ``throttle_cause``, which is a known issue. The whole run took 3 to 5 minutes of wall time with two proofs at a time, on an 8-core machine that other jobs kept at a load average of 15 to 20. The longest were ``evb_out`` and the cover run of ``evb_slots``, each about 2 minutes.
 
 Known issue
 ~~~~~~~~~~~

@@ -59,7 +59,7 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 | suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact | same |
 | mutants | every row killed or proved equivalent, at most two waived | 26 of 30 killed by their tests, 4 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765 and 531,061 states, no violation, 25 s and 31 s | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 9 of 10 proofs pass (8 unbounded, 1 bounded at 12 cycles) and all 8 cover runs reach their cases, in about 5 minutes with two at a time; `throttle_cause` fails (known issue) | `make formal` |
+| formal proofs | every proof passes, a bounded one states its depth | 9 of 10 proofs pass (8 unbounded, 1 bounded at 12 cycles) and all 8 cover runs reach their cases, in 3 to 5 minutes with two at a time; `throttle_cause` fails (known issue) | `make formal` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
 Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
