@@ -24,6 +24,7 @@ module gt_tcd_throttle
 
   logic         full_q;
   logic         oos_q;
+  logic         resync_q;
   logic         warn_q;
   logic         busy_q;
   gt_throttle_e state_q;
@@ -66,8 +67,11 @@ module gt_tcd_throttle
   assign warn_d = set_warn || (warn_q && keep_warn && !timing_resync);
   assign busy_d = set_busy || (busy_q && keep_busy && !timing_resync);
 
-  // sticky states, cleared by resync before the causes of the same cycle set them
-  assign full_d = l1b_tcd_lost || (full_q && !timing_resync);
+  // Sticky states, cleared by resync before the causes of the same cycle set
+  // them. A loss is reported two cycles after its L1A strobe, so one reported
+  // in a resync cycle or the cycle after belongs to an L1A before the resync
+  // and must not set FULL for the new sequence.
+  assign full_d = (l1b_tcd_lost && !timing_resync && !resync_q) || (full_q && !timing_resync);
   assign oos_d = timing_oos || (oos_q && !timing_resync);
 
   // highest code that applies
@@ -87,21 +91,23 @@ module gt_tcd_throttle
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      full_q  <= 1'b0;
-      oos_q   <= 1'b0;
-      warn_q  <= 1'b0;
-      busy_q  <= 1'b0;
-      state_q <= THROTTLE_READY;
+      full_q   <= 1'b0;
+      oos_q    <= 1'b0;
+      resync_q <= 1'b0;
+      warn_q   <= 1'b0;
+      busy_q   <= 1'b0;
+      state_q  <= THROTTLE_READY;
     end else begin
-      full_q  <= full_d;
-      oos_q   <= oos_d;
-      warn_q  <= warn_d;
-      busy_q  <= busy_d;
-      state_q <= state_d;
+      full_q   <= full_d;
+      oos_q    <= oos_d;
+      resync_q <= timing_resync;
+      warn_q   <= warn_d;
+      busy_q   <= busy_d;
+      state_q  <= state_d;
     end
   end
 
-  assign tcd_throttle = state_q;
+  assign tcd_throttle      = state_q;
   assign tcd_throttle_next = state_d;
 
 endmodule

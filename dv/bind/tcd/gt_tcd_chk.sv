@@ -1,15 +1,17 @@
 module gt_tcd_chk
   import gt_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input gt_timing_t    tcd_timing,
-    input gt_throttle_e  tcd_throttle,
-    input gt_throttle_e  tcd_throttle_next,
-    input logic          tcd_csr_apply,
-    input gt_oos_cause_t tcd_csr_oos_cause,
-    input logic          l1b_tcd_lost,
-    input logic          l1b_tcd_runs_full
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic          [FC_W-1:0] fc_tcd_cmd,
+    input logic                     fc_tcd_strobe,
+    input gt_timing_t               tcd_timing,
+    input gt_throttle_e             tcd_throttle,
+    input gt_throttle_e             tcd_throttle_next,
+    input logic                     tcd_csr_apply,
+    input gt_oos_cause_t            tcd_csr_oos_cause,
+    input logic                     l1b_tcd_lost,
+    input logic                     l1b_tcd_runs_full
 );
 
   default clocking cb @(posedge clk);
@@ -105,11 +107,79 @@ module gt_tcd_chk
       tcd_throttle inside {THROTTLE_FULL, THROTTLE_OUT_OF_SYNC})
   else $error("lost L1A or full run queue without the full state");
 
+  // Losses and out-of-sync causes since the last resync strobe. A loss shows
+  // two cycles after its L1A strobe, so one within two cycles of a resync
+  // belongs to an L1A before it. A cause shows one cycle late on its port.
+  logic resync_strobe;
+  logic resync_strobe_q;
+  logic lost_pending;
+  logic lost_pending_q;
+  logic oos_pending;
+  logic oos_pending_q;
+  logic sticky;
+
+  assign resync_strobe = fc_tcd_strobe && fc_tcd_cmd[FC_RESYNC];
+  assign lost_pending = (l1b_tcd_lost && !resync_strobe_q && !resync_strobe)
+      || (lost_pending_q && !resync_strobe);
+  assign oos_pending = (|tcd_csr_oos_cause) || (oos_pending_q && !resync_strobe_q);
+  assign sticky = tcd_throttle == THROTTLE_FULL || tcd_throttle == THROTTLE_OUT_OF_SYNC;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_strobe_q <= 1'b0;
+      lost_pending_q  <= 1'b0;
+      oos_pending_q   <= 1'b0;
+    end else begin
+      resync_strobe_q <= resync_strobe;
+      lost_pending_q  <= lost_pending;
+      oos_pending_q   <= oos_pending;
+    end
+  end
+
+  logic runs_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      runs_full_q <= 1'b0;
+    end else begin
+      runs_full_q <= l1b_tcd_runs_full;
+    end
+  end
+
+  // a full run queue alone may let FULL go when it drains
+  full_holds_a :
+  assert property (sticky && !resync_strobe && !runs_full_q |=> sticky)
+  else $error("FULL or OUT_OF_SYNC left without a resync");
+
+  oos_holds_a :
+  assert property (tcd_throttle == THROTTLE_OUT_OF_SYNC && !resync_strobe
+                   |=> tcd_throttle == THROTTLE_OUT_OF_SYNC)
+  else $error("OUT_OF_SYNC left without a resync");
+
+  lost_full_a :
+  assert property (lost_pending_q |-> sticky)
+  else $error("throttle below FULL with a lost L1A since the last resync");
+
+  oos_shown_a :
+  assert property (oos_pending |-> tcd_throttle == THROTTLE_OUT_OF_SYNC)
+  else $error("throttle not OUT_OF_SYNC after an out-of-sync cause");
+
+  // FULL needs a loss since the last resync or a run queue at its limit
+  full_cause_a :
+  assert property (tcd_throttle == THROTTLE_FULL |-> lost_pending_q || runs_full_q)
+  else $error("throttle FULL without a lost L1A since the last resync or a full run queue");
+
+  oos_cause_a :
+  assert property (tcd_throttle == THROTTLE_OUT_OF_SYNC |-> oos_pending)
+  else $error("throttle OUT_OF_SYNC without a cause since the last resync");
+
 endmodule
 
 bind gt_tcd gt_tcd_chk u_gt_tcd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .fc_tcd_cmd       (fc_tcd_cmd),
+    .fc_tcd_strobe    (fc_tcd_strobe),
     .tcd_timing       (tcd_timing),
     .tcd_throttle     (tcd_throttle),
     .tcd_throttle_next(tcd_throttle_next),

@@ -1,0 +1,29 @@
+# Proofs run by formal/run.py, the longest first so that two at a time end
+# together. A proof listed with known_issue is expected to end in a
+# counterexample, which is reported and kept out of the count.
+
+PROOFS = [
+    # progress within a bound, with slot release
+    dict(name="evb_out", sby="progress/evb_out.sby", task="prove"),
+    dict(name="evb_slots_cover", sby="progress/evb_slots.sby", task="cover"),
+    dict(name="evb_slots", sby="progress/evb_slots.sby", task="prove"),
+    dict(name="evb_out_cover", sby="progress/evb_out.sby", task="cover"),
+    # every L1A gives exactly one descriptor, in order
+    dict(name="l1b_order", sby="order/l1b_order.sby", task="order"),
+    dict(name="l1b_classes", sby="order/l1b_order.sby", task="classes"),
+    dict(name="l1b_order_cover", sby="order/l1b_order.sby", task="cover"),
+    dict(name="evb_queue", sby="order/evb_queue.sby", task="eight"),
+    dict(name="evb_queue_cover", sby="order/evb_queue.sby", task="cover"),
+    # exclusive ownership of the event slots
+    dict(name="l1b_slots", sby="slots/l1b_slots.sby", task="prove"),
+    dict(name="l1b_slots_cover", sby="slots/l1b_slots.sby", task="cover"),
+    dict(name="rin_slots", sby="slots/rin_slots.sby", task="prove"),
+    dict(name="rin_slots_cover", sby="slots/rin_slots.sby", task="cover"),
+    # block FIFOs
+    dict(name="evb_fifo", sby="fifo/evb_fifo.sby", task="prove"),
+    dict(name="evb_fifo_cover", sby="fifo/evb_fifo.sby", task="cover"),
+    # throttle
+    dict(name="throttle_hold", sby="throttle/throttle.sby", task="hold"),
+    dict(name="throttle_cause", sby="throttle/throttle.sby", task="cause"),
+    dict(name="throttle_cover", sby="throttle/throttle.sby", task="cover"),
+]
