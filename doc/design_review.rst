@@ -140,6 +140,18 @@ The landed block was read again against the specification. These cases held for 
      - medium
      - The model follows the specified rules (every L1A lost after one loss until resync, an ECR deferred after a loss, 16 runs with joins and merges and their mark), and a second build checks the full queue at a reduced size.
      - ``make model`` (three models, no violation, every cover point reached), ``readout_runs`` (the join and merge sequences the model needs the mark for)
+   * - A resync strobe one or two cycles after the strobe of an L1A that is lost lets the late loss report set FULL for the new sequence, so every later L1A becomes an empty event until the next resync.
+     - high
+     - A loss reported in a resync cycle or the cycle after leaves FULL alone, because it belongs to an L1A that the resync flushed.
+     - ``make formal`` (``throttle_cause``, which fails on the earlier RTL), ``gt_tcd_chk`` in every test of the unit
+   * - ``IRQ_STATUS.OUT_OF_SYNC`` is raised on entry to the state, not by every cause as specified, so a second cause after the bit is cleared goes unreported.
+     - medium
+     - Every cause raises the bit, whatever state is shown.
+     - ``csr_status`` (out_of_sync_interrupt_per_cause, which fails on the earlier RTL)
+   * - ``RIN_TIMEOUT`` at 0 acts as 1 in the RTL, where the specification says values below 2 act as 2.
+     - low
+     - The RTL and the register description follow the specification.
+     - ``l1b_smoke`` (fields 0 and 1)
 
 Synthesis
 ---------
@@ -174,3 +186,7 @@ The full-size design was synthesized at the slow corner with 550 ps of the perio
      - medium
      - The address is latched in the setup phase and decoded in a wait state, so every access takes one wait state.
      - ``csr_map`` (wait states, first access after reset), ``csr_top_map``
+   * - Orbit and crossing counters of the timing unit straight from ``fc_strobe_i`` with 781 ps of input delay (-135 ps).
+     - medium
+     - The fast-command word, its strobe and the trigger links are registered at the top, and the output pad, the register apply and ``throttle_o`` are moved by one cycle so that everything the specification fixes at the ports keeps its cycle.
+     - ``trigger_top`` (latency 32 on five seeds and every capture phase), ``trigger_timing``, ``csr_shadow``

@@ -23,11 +23,12 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 - Per-link delays of 0 to 15 crossings, bunch-count checks and histogram-based phase measurement with auto-align, with a window that may cross BC0.
 - 20 time-shared FIR engines (6 signed taps, 5-tap mode) with a peak finder, strip map, tower Et, fine-grain ratio without division and 16-segment compression.
 - Quadrant and total sums with offset and window bits, and two trigger lanes with CRC-16 at a fixed latency.
-- Interest classes with 3 x 3 dilation across the tile and eight halo ports whose late or missing words force readout.
-- A 1,024-crossing latency buffer with SECDED and crossing stamps, a 64-entry L1A FIFO, lost and flushed runs, and an 8-slot ring.
+- Interest classes with 3 x 3 dilation across the tile and eight halo ports whose late or missing words force readout, with incoming words placed by crossing count so that any orbit length from 64 to 4,096 loses no on-time word.
+- A 1,024-crossing latency buffer with SECDED and crossing stamps, a 64-entry L1A FIFO, lost and flushed runs in a 16-run queue whose overflow is marked in every fragment it renumbers, counted and held at FULL, and an 8-slot ring.
 - Readout packet checks, two-threshold selective zero suppression, kept-peak sums and SECDED derandomizers.
 - Four row builders that publish only after the readout energy filter has decided, and an output handler with CRC-32 trailers, backpressure and truncation at resync.
-- APB4 registers with staging, active and last-applied copies, parity scrub, error counters and a spy buffer.
+- A throttle with warning and busy levels that have hysteresis, and FULL and OUT_OF_SYNC states that hold until resync.
+- APB4 registers with one wait state, staging, active and last-applied copies, parity scrub, error counters and a spy buffer.
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the formal proofs [doc/formal.rst](doc/formal.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
 
