@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Equivalence of a synthesized netlist and its RTL: gatesyn writes the reference, eqcheck proves.
+"""Equivalence of a synthesized or routed netlist and its RTL: gatesyn writes the reference, eqcheck proves.
 
 Only exit 0 of eqcheck passes; "not equivalent" (1), "no answer" (2) and every refusal fail.
 """
@@ -31,11 +31,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--synth", type=Path, required=True, help="synthesis folder")
+    parser.add_argument("--netlist", type=Path, help="netlist to prove, the synthesized one if not given")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--wall", type=int, default=3600)
     args = parser.parse_args()
 
-    netlist = args.synth / f"{args.top}.v"
+    netlist = args.netlist or args.synth / f"{args.top}.v"
     stages = args.synth / "stages"
     sources = (args.synth / "sources.lst").read_text().split()
     for needed in (netlist, stages):

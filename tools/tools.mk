@@ -1,4 +1,5 @@
-# Command lines of the simulator (Poppy) and of synthesis lint (gatesyn).
+# Command lines of the simulator (Poppy), synthesis (gatesyn), equivalence (eqcheck) and
+# the router (laypnr).
 # Included by the top Makefile, and run as `make -f tools/tools.mk sim-run`
 # by dv/run.py inside each test folder.
 
@@ -41,6 +42,21 @@ synth_cmd = cd $(2) && gatesyn $(abspath tools/synth.tcl) $(1) sources.lst $(abs
 # $(call equiv_cmd,TOP,SYN_DIR,OUT_DIR) writes the reference and the job, then proves
 EQUIV_WALL_S ?= 3600
 equiv_cmd = python3 $(abspath tools/equiv.py) --top $(1) --synth $(abspath $(2)) --out $(abspath $(3)) --wall $(EQUIV_WALL_S)
+
+# equivalence of a routed netlist and the RTL, with the synthesis folder's sources and stages:
+# $(call equiv_netlist_cmd,TOP,SYN_DIR,OUT_DIR,NETLIST)
+equiv_netlist_cmd = $(call equiv_cmd,$(1),$(2),$(3)) --netlist $(abspath $(4))
+
+# layout under the stock flow, with the router in place of openroad and the synthesized
+# netlist already in the results folder, so the flow's own synthesis does not run:
+# $(call pnr_flow_cmd,CONFIG,WORK_DIR,RESULTS_DIR,MAKE_VARIABLES)
+FLOW_HOME ?= /opt/orfs/flow
+PNR_EXE ?= $(shell command -v laypnr)
+PNR_CORES ?= 4
+pnr_flow_cmd = test -x "$(PNR_EXE)" && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(4) \
+  -o $(abspath $(3))/1_2_yosys.v -o $(abspath $(3))/1_2_yosys.sdc finish
 
 # gate-level simulation flags of the simulator: cell timing off, four states from X
 GLS_SIM_FLAGS = -nospecify
