@@ -52,7 +52,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test elab mutants mutant-proofs model regs synth gls equiv clean
+.PHONY: all lint test elab mutants mutant-proofs model regs synth gls equiv pnr pnr-unit clean
 all: lint test elab
 
 lint:
@@ -121,6 +121,37 @@ gls: $(SYN_DIR)/gt_top.v
 # equivalence of the synthesized netlist and the RTL
 equiv: $(SYN_DIR)/gt_top.v
 	$(call equiv_cmd,gt_top,$(SYN_DIR),$(BUILD)/equiv)
+
+# layout of unit tops, one at a time, outside CI: synthesis, the stock flow to a routed
+# design, the report check and the equivalence of the routed netlist (doc/layout.rst)
+PNR_UNITS ?= tcd lrx tet ttx rin srp l1b csr evb bxa tpg
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_SETTINGS ?=
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; done; \
+	python3 pnr/check.py --equiv $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; exit $$status
+
+PNR_TOP = gt_$(PNR_UNIT)
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_RESULTS = $(abspath $(PNR_UNIT_DIR))/flow/results/asap7/$(PNR_TOP)/base
+pnr-unit:
+	rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)/synth $(PNR_RESULTS)
+	{ python3 syn/sources.py rtl/common.f rtl/macros; \
+	  python3 syn/sources.py rtl/$(PNR_UNIT)/$(PNR_UNIT).f rtl/macros; } > $(PNR_UNIT_DIR)/synth/sources.lst
+	$(call synth_cmd,$(PNR_TOP),$(PNR_UNIT_DIR)/synth,syn/gt_top.sdc,$(SYN_MARGIN)) \
+	  > $(abspath $(PNR_UNIT_DIR))/synth/synth.log 2>&1
+	cp $(PNR_UNIT_DIR)/synth/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/gt_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	date +%s > $(PNR_UNIT_DIR)/flow.start
+	$(call pnr_flow_cmd,$(PNR_CONFIG),$(PNR_UNIT_DIR)/flow,$(PNR_RESULTS),PNR_TOP=$(PNR_TOP) \
+	  PNR_NETLIST=$(abspath $(PNR_UNIT_DIR))/synth/$(PNR_TOP).v PNR_SDC=$(abspath syn/gt_top.sdc) \
+	  $(PNR_SETTINGS)) > $(PNR_UNIT_DIR)/flow.log 2>&1
+	date +%s > $(PNR_UNIT_DIR)/flow.end
+	$(call equiv_netlist_cmd,$(PNR_TOP),$(PNR_UNIT_DIR)/synth,$(PNR_UNIT_DIR)/equiv,$(PNR_RESULTS)/6_final.v) \
+	  > $(PNR_UNIT_DIR)/equiv.log 2>&1; tail -1 $(PNR_UNIT_DIR)/equiv.log
+	python3 pnr/check.py --equiv $(PNR_UNIT_DIR)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,56 @@
+# Layout of one unit top under the stock flow. The top, its synthesized netlist and the
+# SDC are given on the make line (PNR_TOP, PNR_NETLIST, PNR_SDC).
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export SDC_FILE = $(PNR_SDC)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+
+# timing at the slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# macros of the RAM wrapper; their Liberty has one corner, which serves both
+PNR_MACROS = fakeram7_256x256 fakeram_256x128 fakeram7_64x256 fakeram_256x64 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram_512x8 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Hold is repaired to 20 ps of slack, not 0. The macros' Liberty has a single corner, so
+# their pins' hold at BC is fixed, and paths into them lost up to 20 ps of hold when the
+# routed wires were extracted.
+export HOLD_SLACK_MARGIN = 20
+
+# the derandomizer macro is 84 um tall, more than the side of a square core at 50 percent
+ifeq ($(PNR_TOP),gt_rin)
+  export CORE_UTILIZATION = 40
+  export CORE_ASPECT_RATIO = 1.6
+endif
+
+# a smaller die shortens the clock tree, whose latency the input ports' hold has to cover
+ifeq ($(PNR_TOP),gt_evb)
+  export CORE_UTILIZATION = 65
+  export PLACE_DENSITY = 0.70
+endif
+
+# the strip map and the FIR engines need more room for wires than 50 percent leaves
+ifeq ($(PNR_TOP),gt_tpg)
+  export CORE_UTILIZATION = 35
+  export PLACE_DENSITY = 0.50
+endif
+
+# hooks
+PNR_SCRIPTS := $(dir $(lastword $(MAKEFILE_LIST)))
+export PRE_FLOORPLAN_TCL = $(PNR_SCRIPTS)data_pins.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_SCRIPTS)data_pins.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)signoff.tcl

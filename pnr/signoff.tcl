@@ -1,0 +1,38 @@
+proc signoff_capture {command} {
+  sta::redirect_string_begin
+  uplevel 1 $command
+  return [sta::redirect_string_end]
+}
+
+set cells 0
+set macros 0
+set physical 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+
+set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+puts $out "== cells"
+puts $out "cells $cells macros $macros physical $physical"
+puts $out "== routed"
+puts $out "routed [design_is_routed]"
+puts $out "== area"
+puts $out [signoff_capture report_design_area]
+
+# worst path of each corner and check, with the extracted parasitics of the final report
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    puts $out "== $corner $check"
+    puts $out [signoff_capture [list report_checks -path_delay $delay -corner $corner \
+      -group_path_count 1 -digits 1]]
+  }
+}
+puts $out "== end"
+close $out
