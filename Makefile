@@ -52,7 +52,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test elab mutants mutant-proofs model regs clean
+.PHONY: all lint test coverage coverage-report elab mutants mutant-proofs model regs clean
 all: lint test elab
 
 lint:
@@ -75,6 +75,19 @@ elab:
 # ONLY=name[,name] runs only those tests
 test:
 	python3 dv/run.py $(if $(ONLY),--only $(ONLY))
+
+# the same tests under Verilator with line, branch and cover-point coverage, then the report;
+# ONLY=name[,name] runs only those tests, and COVERAGE_JOBS sets how many run at once
+COVERAGE_JOBS ?= $(shell nproc)
+coverage:
+	@status=0; \
+	python3 dv/run.py --sim verilator -j $(COVERAGE_JOBS) $(if $(ONLY),--only $(ONLY)) || status=1; \
+	python3 dv/coverage/report.py || status=1; \
+	exit $$status
+
+# the report alone, from the runs already in build/coverage
+coverage-report:
+	python3 dv/coverage/report.py
 
 # one-line RTL faults of dv/mutants/mutants.tsv, all rows or those of
 # MUTANT_UNITS="unit unit"

@@ -3,12 +3,15 @@
 
 import argparse
 import fnmatch
+import hashlib
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -19,8 +22,22 @@ from tests import TESTS  # noqa: E402
 
 DEFAULT_TIMEOUT = 600
 KEYS = {"dir", "name", "toplevel", "filelists", "module", "parameters", "defines", "seeds",
-        "two_state", "plusargs", "env", "timeout", "known_issue", "long"}
+        "two_state", "plusargs", "env", "timeout", "known_issue", "long", "public",
+        "verilator_skip"}
 ERROR = re.compile(r"\berror\b|\bfailed\b", re.IGNORECASE)
+
+# Verilator builds with line, branch and user coverage and assertions on. Every variable that
+# has no initial value is given one at run time, zero or random with two_state.
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+VERILATOR_FLAGS = [
+    "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+# the model's C++ is large and run once, so it is compiled for build time rather than speed
+VERILATOR_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# every build compiles the same Verilator runtime, which ccache then compiles only once
+CCACHE = shutil.which("ccache")
 
 
 def cocotb_config(*args):
@@ -68,11 +85,127 @@ def read_results(path):
     return passed, failed
 
 
-def run_one(test, seed, base_env):
+class Simulator:
+    """The simulator of tools/tools.mk, started once per run."""
+
+    folder = "test"
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+
+    def prepare(self, test):
+        return None
+
+    def command(self, test, seed, folder):
+        return ["make", "-s", "-f", str(ROOT / "tools" / "tools.mk"), "sim-run"] + make_args(test, seed)
+
+    def environment(self, test, seed, folder):
+        return {}
+
+
+class Verilator(Simulator):
+    """Verilator with coverage. Runs that share a top, file lists, parameters and defines share
+    one build, made before the first of them starts."""
+
+    folder = "coverage"
+
+    def __init__(self, jobs):
+        super().__init__(jobs)
+        self.builds = {}
+        self.active = 0
+        self.lock = threading.Lock()
+        self.library = cocotb_config("--lib-dir")
+        self.harness = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
+
+    def key(self, test):
+        text = repr((test["toplevel"], test["filelists"], sorted(test.get("parameters", {}).items()),
+                     sorted(test.get("defines", {}).items()), test.get("public", [])))
+        return f"{test['toplevel']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+    def prepare(self, test):
+        """Build the test's model once, return None when it is ready or the reason it is not."""
+        key = self.key(test)
+        with self.lock:
+            entry = self.builds.setdefault(key, {"lock": threading.Lock(), "problem": None, "done": False})
+        with entry["lock"]:
+            if not entry["done"]:
+                entry["problem"] = self.build(test, ROOT / "build" / self.folder / "obj" / key)
+                entry["done"] = True
+        return entry["problem"]
+
+    def build(self, test, folder):
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
+        words = lambda d: [f"{k}" if v is None else f"{k}={v}" for k, v in d.items()]
+        command = [
+            VERILATOR, "-cc", "--exe", "-Mdir", str(folder), "--top-module", test["toplevel"],
+            "--vpi", "--prefix", "Vtop", "-o", "Vtop", "--timescale", "1ns/1ps",
+            "-LDFLAGS", f"-Wl,-rpath,{self.library} -L{self.library} -lcocotbvpi_verilator",
+            *VERILATOR_FLAGS,
+            *["-D" + w for w in words(test.get("defines", {}))],
+            *["-G" + w for w in words(test.get("parameters", {}))],
+        ]
+        # a large bench exposes only the modules that its test drives and reads
+        if test.get("public"):
+            control = folder / "public.vlt"
+            control.write_text("`verilator_config\n" + "".join(
+                f'public_flat_rw -module "{module}" -var "*"\n' for module in test["public"]))
+            command.append(str(control))
+        else:
+            command.append("--public-flat-rw")
+        for filelist in test["filelists"]:
+            command += ["-F", str(ROOT / filelist)]
+        command.append(str(self.harness))
+        # builds that run at the same time share the jobs
+        with self.lock:
+            self.active += 1
+            jobs = max(1, self.jobs // self.active)
+        try:
+            return self.compile(folder, command, jobs)
+        finally:
+            with self.lock:
+                self.active -= 1
+
+    def compile(self, folder, command, jobs):
+        compile_step = ["make", "-s", "-C", str(folder), "-f", "Vtop.mk", f"-j{jobs}", *VERILATOR_OPT]
+        env = dict(os.environ)
+        if CCACHE:
+            compile_step.append("OBJCACHE=ccache")
+            env.setdefault("CCACHE_DIR", str(ROOT / "build" / self.folder / "ccache"))
+        log_path = folder / "build.log"
+        with open(log_path, "w") as log:
+            for step in (command, compile_step):
+                log.write(" ".join(step) + "\n")
+                log.flush()
+                start = time.monotonic()
+                code = subprocess.run(step, cwd=folder, env=env, stdout=log,
+                                      stderr=subprocess.STDOUT).returncode
+                log.write(f"step took {time.monotonic() - start:.0f} s\n")
+                if code != 0:
+                    return f"not built, log {log_path.relative_to(ROOT)}"
+        return None
+
+    def command(self, test, seed, folder):
+        binary = ROOT / "build" / self.folder / "obj" / self.key(test) / "Vtop"
+        command = [str(binary), f"+verilator+seed+{seed}",
+                   f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
+        if test.get("two_state"):
+            command.append("+verilator+rand+reset+2")
+        return command + test.get("plusargs", [])
+
+    def environment(self, test, seed, folder):
+        return {"COCOTB_TRUST_INERTIAL_WRITES": "1"}
+
+
+def run_one(simulator, test, seed, base_env):
+    label = f"{test['name']} seed {seed}"
     try:
-        label, passed, failed, problem, folder = run_sim(test, seed, base_env)
+        problem = simulator.prepare(test)
+        if problem:
+            return label, 0, 1, problem
+        label, passed, failed, problem, folder = run_sim(simulator, test, seed, base_env)
     except Exception as error:  # a broken entry fails its own run only
-        return f"{test['name']} seed {seed}", 0, 1, f"runner error: {error!r}"
+        return label, 0, 1, f"runner error: {error!r}"
     if problem:
         log = folder / "sim.log"
         first = next((line.strip() for line in log.open(errors="replace") if ERROR.search(line)), "")
@@ -80,8 +213,8 @@ def run_one(test, seed, base_env):
     return label, passed, failed, problem
 
 
-def run_sim(test, seed, base_env):
-    folder = ROOT / "build" / "test" / test["name"] / f"seed{seed}"
+def run_sim(simulator, test, seed, base_env):
+    folder = ROOT / "build" / simulator.folder / test["name"] / f"seed{seed}"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     results = folder / "results.xml"
@@ -93,9 +226,9 @@ def run_sim(test, seed, base_env):
         COCOTB_RANDOM_SEED=str(seed),
         PYTHONPATH=os.pathsep.join([str(test["dir"]), str(ROOT / "dv")]),
     )
+    env.update(simulator.environment(test, seed, folder))
     env.update({k: str(v) for k, v in test.get("env", {}).items()})
-    command = ["make", "-s", "-f", str(ROOT / "tools" / "tools.mk"), "sim-run"]
-    command += make_args(test, seed)
+    command = simulator.command(test, seed, folder)
     label = f"{test['name']} seed {seed}"
     with open(folder / "sim.log", "w") as log:
         process = subprocess.Popen(
@@ -127,6 +260,8 @@ def main():
     parser.add_argument("--only", help="test names or patterns, comma separated")
     parser.add_argument("--list", action="store_true", help="list the tests")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--sim", choices=["default", "verilator"], default="default",
+                        help="the simulator of tools/tools.mk, or Verilator with coverage")
     args = parser.parse_args()
 
     for test in TESTS:
@@ -143,6 +278,7 @@ def main():
             print(test["name"], test["toplevel"], test["module"])
         return 0
 
+    simulator = Verilator(args.jobs) if args.sim == "verilator" else Simulator(args.jobs)
     base_env = {
         k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")
     }
@@ -152,17 +288,25 @@ def main():
         PYGPI_PYTHON_BIN=sys.executable,
         GPI_USERS=cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point"),
     )
+
+    # a test that Verilator cannot run is listed with its reason, never dropped in silence
+    skipped = []
+    if args.sim == "verilator":
+        skipped = [t for t in tests if t.get("verilator_skip")]
+        tests = [t for t in tests if not t.get("verilator_skip")]
     runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
     total_passed = total_failed = 0
     known = []
+    outcomes = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(t, pool.submit(run_one, t, s, base_env)) for t, s in runs]
-        for test, future in futures:
+        futures = [(t, s, pool.submit(run_one, simulator, t, s, base_env)) for t, s in runs]
+        for test, seed, future in futures:
             label, passed, failed, problem = future.result()
             # a failing test listed as a known issue is reported and kept out of the count
             if problem and test.get("known_issue"):
                 known.append(f"{label}: {test['known_issue']}")
                 print(f"KNOWN {label} ({passed} of {passed + failed} tests passed, {problem})")
+                outcomes.append((test["name"], seed, "known"))
                 continue
             total_passed += passed
             total_failed += failed
@@ -170,6 +314,14 @@ def main():
                 print(f"FAIL {label} ({passed} of {passed + failed} tests passed, {problem})")
             else:
                 print(f"ok   {label} ({passed} tests)", flush=True)
+            outcomes.append((test["name"], seed, "fail" if problem else "ok"))
+    for test in skipped:
+        print(f"SKIP {test['name']} (not run under Verilator: {test['verilator_skip']})")
+        outcomes += [(test["name"], seed, "skipped") for seed in test.get("seeds", [1])]
+    if args.sim == "verilator":
+        # the coverage report reads the outcome of every run from here
+        table = ROOT / "build" / simulator.folder / "runs.tsv"
+        table.write_text("".join(f"{name}\t{seed}\t{result}\n" for name, seed, result in outcomes))
     if total_passed + total_failed == 0:
         total_failed = 1
     for line in known:

@@ -35,9 +35,13 @@ module gt_rl_fe_model #(
   int unsigned word;
   burst_t current;
 
+  // read through one plain array, because Verilator loads no file into an indexed sub-array
+  bit [ENTRY_W-1:0] file_lines[DEPTH];
+
   task automatic fill(input int unsigned which);
-    for (int i = 0; i < DEPTH; i++) banks[which][i] = '1;
-    $readmemh($sformatf("%s/%s%0d_%0d.hex", PATH, PREFIX, LINK, which), banks[which]);
+    for (int i = 0; i < DEPTH; i++) file_lines[i] = '1;
+    $readmemh($sformatf("%s/%s%0d_%0d.hex", PATH, PREFIX, LINK, which), file_lines);
+    for (int i = 0; i < DEPTH; i++) banks[which][i] = file_lines[i];
     loaded[which] = 1'b1;
     fetched = 1'b0;
   endtask

@@ -23,7 +23,9 @@ async def ram_against_dict(dut):
     await FallingEdge(dut.clk)
     dut.ce.value = 0
     await FallingEdge(dut.clk)
-    assert not dut.rdata.value.is_resolvable, "unwritten word read as known"
+    # Verilator has no unknown value, so only a four-state simulator can show it
+    if not cocotb.SIM_NAME.lower().startswith("verilator"):
+        assert not dut.rdata.value.is_resolvable, "unwritten word read as known"
 
     # fill, then random reads, writes and idle cycles
     ops = [("write", a) for a in range(depth)]

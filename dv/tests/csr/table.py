@@ -26,3 +26,8 @@ if TOP_READY:
              env={"COCOTB_TEST_FILTER": "apply_at_bc0|scrub_repairs_from_applied|filter_latch"
                                         "|hist_start_pulse"}),
     ]
+
+# the top-level runs reach only the ports and the register block, so Verilator exposes no more
+for entry in TESTS:
+    if entry["toplevel"] == "gt_top":
+        entry["public"] = ["gt_top", "gt_csr"]

@@ -50,3 +50,8 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_reset", "test_reset", seeds=[1, 2], two_state="gt_top"),
 ]
+
+# the tests drive and read only the bench's own signals, so Verilator exposes no other module
+for entry in TESTS:
+    if entry["toplevel"] == "gt_readout_tb":
+        entry["public"] = ["gt_readout_tb"]

@@ -39,3 +39,8 @@ TESTS += [
     dict(name="trigger_hist_two_state", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[2], two_state="gt_top"),
 ]
+
+# the tests drive and read only the bench's own signals, so Verilator exposes no other module
+for entry in TESTS:
+    if entry["toplevel"] == "gt_trigger_tb":
+        entry["public"] = ["gt_trigger_tb"]
