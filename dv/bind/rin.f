@@ -1,2 +1,3 @@
 rin/gt_rin_chk.sv
 rin/gt_rin_slots_chk.sv
+rin/gt_rin_cov.sv

@@ -1,1 +1,2 @@
 tcd/gt_tcd_chk.sv
+tcd/gt_tcd_cov.sv

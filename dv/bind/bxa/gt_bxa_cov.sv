@@ -1,0 +1,33 @@
+module gt_bxa_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic active_q,
+    input logic valid_s9_q,
+    input logic inside_s9_q,
+    input logic before_s9_q,
+    input logic hist_gap_end
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // histogram window
+  c_hist_window_before_bc0 :
+  cover property (active_q && valid_s9_q && inside_s9_q && !before_s9_q);
+  c_hist_window_across_bc0 :
+  cover property (active_q && valid_s9_q && inside_s9_q && before_s9_q);
+  c_hist_run_end :
+  cover property (hist_gap_end);
+
+endmodule
+
+bind gt_bxa_hist gt_bxa_cov u_gt_bxa_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active_q    (active_q),
+    .valid_s9_q  (valid_s9_q),
+    .inside_s9_q (inside_s9_q),
+    .before_s9_q (before_s9_q),
+    .hist_gap_end(hist_gap_end)
+);

@@ -1,0 +1,69 @@
+module gt_evb_out_cov
+  import gt_pkg::*;
+// verilator lint_off UNUSEDSIGNAL
+// a cover module reads only the fields that its points watch
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [BEAT_W-1:0] m_axis_tdata,
+    input logic              m_axis_tlast,
+    input logic              m_axis_tvalid,
+    input logic              m_axis_tready
+);
+
+  localparam int unsigned TypeLsb = 32 + 29;
+  localparam int unsigned IncompleteBit = 96 + 16 + 8;
+  localparam int unsigned TruncatedBit = 64;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic           taken;
+  logic           header;
+  logic           trailer;
+  gt_event_type_e kind;
+  logic           inside_q;
+
+  // header and trailer beats as taken by the sink
+  assign taken   = m_axis_tvalid && m_axis_tready;
+  assign header  = taken && !inside_q;
+  assign trailer = taken && m_axis_tlast;
+  assign kind    = gt_event_type_e'(m_axis_tdata[TypeLsb+:3]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q <= 1'b0;
+    end else if (taken) begin
+      inside_q <= !m_axis_tlast;
+    end
+  end
+
+  // fragment kinds
+  c_fragment_normal :
+  cover property (header && kind == EVENT_NORMAL);
+  c_fragment_empty :
+  cover property (header && kind == EVENT_EMPTY);
+  c_fragment_rejected :
+  cover property (header && kind == EVENT_REJECTED);
+  c_fragment_lost :
+  cover property (header && kind == EVENT_LOST);
+  c_fragment_flushed :
+  cover property (header && kind == EVENT_FLUSHED);
+  c_fragment_incomplete :
+  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[IncompleteBit]);
+  c_fragment_truncated :
+  cover property (trailer && m_axis_tdata[TruncatedBit]);
+  c_fragment_held :
+  cover property (m_axis_tvalid && !m_axis_tready);
+
+endmodule
+
+bind gt_evb_out gt_evb_out_cov u_gt_evb_out_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready)
+);
