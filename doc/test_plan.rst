@@ -1,0 +1,389 @@
+Test plan
+=========
+
+Giau-TRC is verified by the cocotb tests of the test table (``dv/tests/<unit>/table.py``), which score
+the design against the Python model in ``dv/model/gt_model``, ``scipy.signal.lfilter`` and
+``zlib.crc32``. Unit tests drive one unit, and the top-level tests run ``gt_top`` in
+``gt_trigger_tb`` or ``gt_readout_tb`` with every bound checker. ``make test`` runs them on the
+simulator and ``make coverage`` runs them again under Verilator, which measures line and branch
+coverage of the RTL and counts the cover points below.
+
+Every cover point is a named cover property in a bound module ``gt_<unit>_cov`` under
+``dv/bind/<unit>/`` and is reported as ``<module>.<label>``. The coverage report fails when a point is
+never hit, when a point of such a module is missing from this plan, and when a point named here is
+missing from the coverage data. The tests named beside a point are those written to reach it. Other
+tests may hit it too.
+
+Coverage targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Measure
+     - Target
+     - Scope
+   * - lines
+     - 90%
+     - every unit ``rtl/<unit>/`` and the whole RTL
+   * - branches
+     - 90%
+     - every unit ``rtl/<unit>/`` and the whole RTL
+   * - cover points
+     - every point hit
+     - this plan
+
+The macro models under ``rtl/macros`` and everything under ``dv/`` are not counted. Code that no
+simulation can run is excluded in ``dv/coverage/exclusions.tsv``, each row with its reason.
+
+Timing and throttle
+-------------------
+
+The throttle shows the highest state that applies, so any state can follow any other in principle.
+The points are the states and the transitions that the specification's causes produce: occupancy
+rising and falling through the warning and busy levels, a lost L1A, out-of-sync raised in ready and
+in full, and the resync that clears both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - throttle READY
+     - ``gt_tcd_cov.c_throttle_ready``
+     - ``readout_top``
+   * - throttle WARNING
+     - ``gt_tcd_cov.c_throttle_warning``
+     - ``readout_top``, ``readout_backpressure``
+   * - throttle BUSY
+     - ``gt_tcd_cov.c_throttle_busy``
+     - ``readout_backpressure``, ``readout_throughput_off``
+   * - throttle FULL
+     - ``gt_tcd_cov.c_throttle_full``
+     - ``readout_backpressure``, ``readout_resync``
+   * - throttle OUT_OF_SYNC
+     - ``gt_tcd_cov.c_throttle_out_of_sync``
+     - ``trigger_timing``
+   * - READY to WARNING
+     - ``gt_tcd_cov.c_throttle_ready_to_warning``
+     - ``readout_backpressure``
+   * - WARNING to READY
+     - ``gt_tcd_cov.c_throttle_warning_to_ready``
+     - ``readout_backpressure``
+   * - WARNING to BUSY
+     - ``gt_tcd_cov.c_throttle_warning_to_busy``
+     - ``readout_backpressure``
+   * - BUSY to WARNING
+     - ``gt_tcd_cov.c_throttle_busy_to_warning``
+     - ``readout_backpressure``
+   * - BUSY to FULL, an L1A lost
+     - ``gt_tcd_cov.c_throttle_busy_to_full``
+     - ``readout_backpressure``, ``readout_resync``
+   * - FULL to READY at a resync
+     - ``gt_tcd_cov.c_throttle_full_to_ready``
+     - ``readout_backpressure``
+   * - READY to OUT_OF_SYNC
+     - ``gt_tcd_cov.c_throttle_ready_to_out_of_sync``
+     - ``trigger_timing``
+   * - FULL to OUT_OF_SYNC
+     - ``gt_tcd_cov.c_throttle_full_to_out_of_sync``
+     - ``readout_throttle``
+   * - OUT_OF_SYNC to READY at a resync
+     - ``gt_tcd_cov.c_throttle_out_of_sync_to_ready``
+     - ``trigger_timing``, ``readout_throttle``
+   * - L1A in the resync crossing
+     - ``gt_tcd_cov.c_l1a_in_resync_crossing``
+     - ``readout_resync``
+   * - BC0 at the wrong bunch count
+     - ``gt_tcd_cov.c_bc0_early``
+     - ``trigger_timing``
+   * - missing BC0
+     - ``gt_tcd_cov.c_bc0_missing``
+     - ``trigger_timing``, ``readout_throttle``
+   * - strobe at the wrong phase
+     - ``gt_tcd_cov.c_strobe_phase``
+     - ``trigger_timing``
+   * - missing strobe
+     - ``gt_tcd_cov.c_strobe_missing``
+     - ``trigger_timing``
+
+Trigger links and alignment
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - lock from power-up
+     - ``gt_lrx_cov.c_first_lock``
+     - ``lrx_smoke``, ``trigger_lock``
+   * - bad frame that keeps the lock
+     - ``gt_lrx_cov.c_bad_frame_kept_lock``
+     - ``lrx_smoke``, ``trigger_lock``
+   * - word slip, lock moved at once
+     - ``gt_lrx_cov.c_word_slip``
+     - ``lrx_smoke``, ``trigger_lock``
+   * - unlock after the unlock count
+     - ``gt_lrx_cov.c_unlock``
+     - ``lrx_smoke``, ``trigger_lock``
+   * - relock after an unlock
+     - ``gt_lrx_cov.c_relock``
+     - ``lrx_smoke``, ``trigger_lock``
+   * - histogram window inside one orbit
+     - ``gt_bxa_cov.c_hist_window_before_bc0``
+     - ``bxa_hist``, ``trigger_hist``
+   * - histogram window across BC0
+     - ``gt_bxa_cov.c_hist_window_across_bc0``
+     - ``bxa_hist``, ``trigger_hist``
+   * - histogram run to its end
+     - ``gt_bxa_cov.c_hist_run_end``
+     - ``bxa_hist``, ``trigger_hist``
+
+Selective readout
+-----------------
+
+A halo is on time when the lookup finds the word of its bunch, and missing otherwise. It is late when
+the word of a bunch arrives after the lookup of that bunch found it missing. Each port has its own
+three points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - port n on time, late, missing
+     - ``gt_srp_cov.c_halo_n_on_time``, ``gt_srp_cov.c_halo_n_late``, ``gt_srp_cov.c_halo_n_missing``
+     - ``srp_smoke``
+   * - port ne on time, late, missing
+     - ``gt_srp_cov.c_halo_ne_on_time``, ``gt_srp_cov.c_halo_ne_late``,
+       ``gt_srp_cov.c_halo_ne_missing``
+     - ``srp_smoke``
+   * - port e on time, late, missing
+     - ``gt_srp_cov.c_halo_e_on_time``, ``gt_srp_cov.c_halo_e_late``, ``gt_srp_cov.c_halo_e_missing``
+     - ``srp_smoke``
+   * - port se on time, late, missing
+     - ``gt_srp_cov.c_halo_se_on_time``, ``gt_srp_cov.c_halo_se_late``,
+       ``gt_srp_cov.c_halo_se_missing``
+     - ``srp_smoke``
+   * - port s on time, late, missing
+     - ``gt_srp_cov.c_halo_s_on_time``, ``gt_srp_cov.c_halo_s_late``, ``gt_srp_cov.c_halo_s_missing``
+     - ``srp_smoke``
+   * - port sw on time, late, missing
+     - ``gt_srp_cov.c_halo_sw_on_time``, ``gt_srp_cov.c_halo_sw_late``,
+       ``gt_srp_cov.c_halo_sw_missing``
+     - ``srp_smoke``
+   * - port w on time, late, missing
+     - ``gt_srp_cov.c_halo_w_on_time``, ``gt_srp_cov.c_halo_w_late``, ``gt_srp_cov.c_halo_w_missing``
+     - ``srp_smoke``
+   * - port nw on time, late, missing
+     - ``gt_srp_cov.c_halo_nw_on_time``, ``gt_srp_cov.c_halo_nw_late``,
+       ``gt_srp_cov.c_halo_nw_missing``
+     - ``srp_smoke``
+   * - flag LOW
+     - ``gt_srp_cov.c_flag_low``
+     - ``srp_smoke``, ``readout_top``
+   * - flag MEDIUM
+     - ``gt_srp_cov.c_flag_medium``
+     - ``srp_smoke``, ``readout_top``
+   * - flag HIGH_NB
+     - ``gt_srp_cov.c_flag_high_nb``
+     - ``srp_smoke``, ``readout_throughput_target``
+   * - flag FORCED
+     - ``gt_srp_cov.c_flag_forced``
+     - ``srp_smoke``, ``readout_errors``
+
+Latency buffer and derandomizers
+--------------------------------
+
+Each SECDED memory is read with a corrected single error and with a double error. The latency
+buffer is also read at rows that are stale or were never written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - primitive part, single error
+     - ``gt_l1b_cov.c_lbuf_prim_single``
+     - ``l1b_smoke``, ``readout_l1b``
+   * - primitive part, double error
+     - ``gt_l1b_cov.c_lbuf_prim_double``
+     - ``l1b_smoke``, ``readout_l1b``
+   * - primitive part, stale row
+     - ``gt_l1b_cov.c_lbuf_prim_stale``
+     - ``l1b_smoke``, ``readout_l1b``
+   * - flag part, single error
+     - ``gt_l1b_cov.c_lbuf_flag_single``
+     - ``l1b_smoke``, ``readout_l1b``
+   * - flag part, double error
+     - ``gt_l1b_cov.c_lbuf_flag_double``
+     - ``l1b_smoke``, ``readout_l1b``
+   * - flag part, stale row
+     - ``gt_l1b_cov.c_lbuf_flag_stale``
+     - ``l1b_smoke``, ``readout_l1b``
+   * - derandomizer, single error
+     - ``gt_rin_cov.c_derand_single``
+     - ``rin_smoke``, ``readout_l1b``
+   * - derandomizer, double error
+     - ``gt_rin_cov.c_derand_double``
+     - ``rin_smoke``, ``readout_l1b``
+
+Readout inputs and suppression
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - slot closed normally
+     - ``gt_rin_cov.c_close_ok``
+     - ``rin_smoke``, ``readout_top``
+   * - slot closed missing
+     - ``gt_rin_cov.c_close_missing``
+     - ``rin_smoke``, ``readout_errors``
+   * - slot closed timed out
+     - ``gt_rin_cov.c_close_timeout``
+     - ``rin_smoke``, ``readout_errors``
+   * - slot closed with error
+     - ``gt_rin_cov.c_close_error``
+     - ``rin_smoke``, ``readout_errors``
+   * - suppression off
+     - ``gt_rin_cov.c_zs_mode_off``
+     - ``rin_smoke``, ``readout_throughput_off``
+   * - global suppression
+     - ``gt_rin_cov.c_zs_mode_global``
+     - ``rin_smoke``, ``readout_top``
+   * - selective suppression
+     - ``gt_rin_cov.c_zs_mode_selective``
+     - ``rin_smoke``, ``readout_throughput_target``
+   * - channel kept by the force mask
+     - ``gt_rin_cov.c_zs_forced_channel``
+     - ``rin_smoke``, ``readout_filter``
+
+Readout energy filter
+---------------------
+
+The points count decisions with the filter enabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - below the minimum, rejected
+     - ``gt_evb_cov.c_filter_below_min``
+     - ``evb_smoke``, ``readout_filter``
+   * - in the window
+     - ``gt_evb_cov.c_filter_in_window``
+     - ``readout_filter``
+   * - above the maximum, rejected
+     - ``gt_evb_cov.c_filter_above_max``
+     - ``evb_smoke``, ``readout_filter``
+   * - incomplete event, passed
+     - ``gt_evb_cov.c_filter_incomplete``
+     - ``evb_smoke``, ``readout_filter``
+   * - incomplete event out of the window, passed
+     - ``gt_evb_cov.c_filter_incomplete_out_of_window``
+     - ``evb_smoke``, ``readout_filter``
+
+Fragments
+---------
+
+The points watch the event stream. A fragment counts when its header beat is taken, and a truncated
+fragment when its trailer is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - normal fragment
+     - ``gt_evb_out_cov.c_fragment_normal``
+     - ``evb_out_smoke``, ``readout_top``
+   * - empty fragment
+     - ``gt_evb_out_cov.c_fragment_empty``
+     - ``evb_out_smoke``, ``readout_backpressure``
+   * - rejected fragment
+     - ``gt_evb_out_cov.c_fragment_rejected``
+     - ``evb_out_smoke``, ``readout_filter``
+   * - lost fragment
+     - ``gt_evb_out_cov.c_fragment_lost``
+     - ``evb_out_smoke``, ``readout_backpressure``
+   * - flushed fragment
+     - ``gt_evb_out_cov.c_fragment_flushed``
+     - ``evb_out_smoke``, ``readout_resync``
+   * - incomplete fragment
+     - ``gt_evb_out_cov.c_fragment_incomplete``
+     - ``evb_out_smoke``, ``readout_errors``
+   * - fragment truncated at a resync
+     - ``gt_evb_out_cov.c_fragment_truncated``
+     - ``evb_out_smoke``, ``readout_resync``
+   * - beat held under backpressure
+     - ``gt_evb_out_cov.c_fragment_held``
+     - ``evb_out_smoke``, ``readout_backpressure``
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - staged write applied at BC0
+     - ``gt_csr_cov.c_shadow_write_applied``
+     - ``csr_shadow``, ``trigger_config``
+   * - scrub repair of an active word
+     - ``gt_csr_cov.c_scrub_repair``
+     - ``csr_shadow``, ``csr_top_shadow``
+   * - spy capture of a whole fragment
+     - ``gt_csr_spy_cov.c_spy_capture``
+     - ``csr_spy``
+   * - spy capture cut at 512 beats
+     - ``gt_csr_spy_cov.c_spy_capture_truncated``
+     - ``csr_spy``
+
+Checked without a cover point
+-----------------------------
+
+The targets and invariants below are checked on every run of the tests named, rather than counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Tests
+   * - primitive latency of 32 cycles on every crossing, bad frames and unlocks included
+     - ``trigger_top``, ``trigger_lock``
+   * - FIR against ``scipy.signal.lfilter`` and the peak offset
+     - ``trigger_model``, ``tpg_unit``
+   * - configuration applied at BC0 without splitting a crossing
+     - ``trigger_config``, ``tpg_unit``, ``tet_smoke``, ``srp_smoke``
+   * - one fragment per L1A, in order, with consecutive event numbers, every beat against the model
+     - every ``readout_*`` test
+   * - throughput at 1 MHz with 25% backpressure, the stress case and suppression off
+     - ``readout_throughput_*``
+   * - first correct fragment within 64 crossings of a resync from FULL
+     - ``readout_resync``
+   * - reset in traffic and an access in the first cycle after reset
+     - ``trigger_reset``, ``readout_reset``, ``csr_map``
