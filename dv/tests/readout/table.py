@@ -50,6 +50,9 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_reset", "test_reset", seeds=[1, 2], two_state="gt_top"),
 ]
+TESTS += [
+    top("readout_throttle", "test_throttle"),
+]
 
 # the tests drive and read only the bench's own signals, so Verilator exposes no other module
 for entry in TESTS:
