@@ -93,6 +93,9 @@ class Simulator:
     def __init__(self, jobs):
         self.jobs = jobs
 
+    def order(self, runs):
+        return runs
+
     def prepare(self, test):
         return None
 
@@ -121,6 +124,15 @@ class Verilator(Simulator):
         text = repr((test["toplevel"], test["filelists"], sorted(test.get("parameters", {}).items()),
                      sorted(test.get("defines", {}).items()), test.get("public", [])))
         return f"{test['toplevel']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+    def order(self, runs):
+        """Start the first run of every build before any second one, the builds of most runs first,
+        so that the large benches build side by side and early."""
+        groups = {}
+        for run in runs:
+            groups.setdefault(self.key(run[0]), []).append(run)
+        rank = sorted(groups.values(), key=len, reverse=True)
+        return [group[k] for k in range(len(rank[0])) for group in rank if k < len(group)] if rank else []
 
     def prepare(self, test):
         """Build the test's model once, return None when it is ready or the reason it is not."""
@@ -299,7 +311,10 @@ def main():
     known = []
     outcomes = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(t, s, pool.submit(run_one, simulator, t, s, base_env)) for t, s in runs]
+        submitted = {}
+        for test, seed in simulator.order(runs):
+            submitted[(test["name"], seed)] = pool.submit(run_one, simulator, test, seed, base_env)
+        futures = [(t, s, submitted[(t["name"], s)]) for t, s in runs]
         for test, seed, future in futures:
             label, passed, failed, problem = future.result()
             # a failing test listed as a known issue is reported and kept out of the count
