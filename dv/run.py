@@ -115,7 +115,7 @@ class Verilator(Simulator):
     def __init__(self, jobs):
         super().__init__(jobs)
         self.builds = {}
-        self.active = 0
+        self.jobserver = None
         self.lock = threading.Lock()
         self.library = cocotb_config("--lib-dir")
         self.harness = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
@@ -168,19 +168,24 @@ class Verilator(Simulator):
         for filelist in test["filelists"]:
             command += ["-F", str(ROOT / filelist)]
         command.append(str(self.harness))
-        # builds that run at the same time share the jobs
-        with self.lock:
-            self.active += 1
-            jobs = max(1, self.jobs // self.active)
-        try:
-            return self.compile(folder, command, jobs)
-        finally:
-            with self.lock:
-                self.active -= 1
+        return self.compile(folder, command)
 
-    def compile(self, folder, command, jobs):
-        compile_step = ["make", "-s", "-C", str(folder), "-f", "Vtop.mk", f"-j{jobs}", *VERILATOR_OPT]
+    def job_slots(self):
+        """A jobserver shared by every build's make, so that builds running side by side take the
+        jobs between them and a build left alone takes them all."""
+        with self.lock:
+            if self.jobserver is None:
+                path = ROOT / "build" / self.folder / "jobserver"
+                path.unlink(missing_ok=True)
+                os.mkfifo(path)
+                self.jobserver = os.open(path, os.O_RDWR)
+                os.write(self.jobserver, b"+" * max(0, self.jobs - 1))
+            return f"-j{self.jobs} --jobserver-auth=fifo:{ROOT / 'build' / self.folder / 'jobserver'}"
+
+    def compile(self, folder, command):
+        compile_step = ["make", "-s", "-C", str(folder), "-f", "Vtop.mk", *VERILATOR_OPT]
         env = dict(os.environ)
+        env["MAKEFLAGS"] = self.job_slots()
         if CCACHE:
             compile_step.append("OBJCACHE=ccache")
             env.setdefault("CCACHE_DIR", str(ROOT / "build" / self.folder / "ccache"))
