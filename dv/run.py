@@ -2,6 +2,7 @@
 """Run the cocotb tests of dv/tests.py on the simulator, in parallel."""
 
 import argparse
+import contextlib
 import fnmatch
 import hashlib
 import os
@@ -96,6 +97,9 @@ class Simulator:
     def order(self, runs):
         return runs
 
+    def job(self):
+        return contextlib.nullcontext()
+
     def prepare(self, test):
         return None
 
@@ -115,8 +119,13 @@ class Verilator(Simulator):
     def __init__(self, jobs):
         super().__init__(jobs)
         self.builds = {}
-        self.jobserver = None
         self.lock = threading.Lock()
+        self.jobserver_path = ROOT / "build" / self.folder / "jobserver"
+        self.jobserver_path.parent.mkdir(parents=True, exist_ok=True)
+        self.jobserver_path.unlink(missing_ok=True)
+        os.mkfifo(self.jobserver_path)
+        self.jobserver = os.open(self.jobserver_path, os.O_RDWR)
+        os.write(self.jobserver, b"+" * max(1, jobs))
         self.library = cocotb_config("--lib-dir")
         self.harness = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
 
@@ -170,17 +179,19 @@ class Verilator(Simulator):
         command.append(str(self.harness))
         return self.compile(folder, command)
 
+    @contextlib.contextmanager
+    def job(self):
+        """Hold one job of the jobserver. Every run and every build's make holds one while it works,
+        and a make takes more for its own compiles, so no more than the given jobs run at once and a
+        build left alone takes them all."""
+        os.read(self.jobserver, 1)
+        try:
+            yield
+        finally:
+            os.write(self.jobserver, b"+")
+
     def job_slots(self):
-        """A jobserver shared by every build's make, so that builds running side by side take the
-        jobs between them and a build left alone takes them all."""
-        with self.lock:
-            if self.jobserver is None:
-                path = ROOT / "build" / self.folder / "jobserver"
-                path.unlink(missing_ok=True)
-                os.mkfifo(path)
-                self.jobserver = os.open(path, os.O_RDWR)
-                os.write(self.jobserver, b"+" * max(0, self.jobs - 1))
-            return f"-j{self.jobs} --jobserver-auth=fifo:{ROOT / 'build' / self.folder / 'jobserver'}"
+        return f"-j{self.jobs} --jobserver-auth=fifo:{self.jobserver_path}"
 
     def compile(self, folder, command):
         compile_step = ["make", "-s", "-C", str(folder), "-f", "Vtop.mk", *VERILATOR_OPT]
@@ -195,8 +206,9 @@ class Verilator(Simulator):
                 log.write(" ".join(step) + "\n")
                 log.flush()
                 start = time.monotonic()
-                code = subprocess.run(step, cwd=folder, env=env, stdout=log,
-                                      stderr=subprocess.STDOUT).returncode
+                with self.job():
+                    code = subprocess.run(step, cwd=folder, env=env, stdout=log,
+                                          stderr=subprocess.STDOUT).returncode
                 log.write(f"step took {time.monotonic() - start:.0f} s\n")
                 if code != 0:
                     return f"not built, log {log_path.relative_to(ROOT)}"
@@ -247,7 +259,7 @@ def run_sim(simulator, test, seed, base_env):
     env.update({k: str(v) for k, v in test.get("env", {}).items()})
     command = simulator.command(test, seed, folder)
     label = f"{test['name']} seed {seed}"
-    with open(folder / "sim.log", "w") as log:
+    with open(folder / "sim.log", "w") as log, simulator.job():
         process = subprocess.Popen(
             command,
             cwd=folder,
