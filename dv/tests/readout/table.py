@@ -34,6 +34,7 @@ TESTS += [
 TESTS += [
     top("readout_runs", "test_runs"),
     top("readout_throttle", "test_throttle"),
+    top("readout_throttle_states", "test_throttle_states"),
 ]
 TESTS += [
     top("readout_errors", "test_errors", seeds=[1, 2]),
@@ -59,3 +60,8 @@ TESTS += [
     top("readout_halo_100", "test_halo", env=dict(ENV, HALO_ORBIT="100")),
     top("readout_halo_128", "test_halo", env=dict(ENV, HALO_ORBIT="128")),
 ]
+
+# the tests drive and read only the bench's own signals, so Verilator exposes no other module
+for entry in TESTS:
+    if entry["toplevel"] == "gt_readout_tb":
+        entry["public"] = ["gt_readout_tb"]

@@ -43,3 +43,8 @@ TESTS += [
     dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
 ]
+
+# the tests drive and read only the bench's own signals, so Verilator exposes no other module
+for entry in TESTS:
+    if entry["toplevel"] == "gt_trigger_tb":
+        entry["public"] = ["gt_trigger_tb"]
