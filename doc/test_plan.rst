@@ -387,3 +387,94 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``readout_resync``
    * - reset in traffic and an access in the first cycle after reset
      - ``trigger_reset``, ``readout_reset``, ``csr_map``
+
+Measured coverage
+-----------------
+
+``make coverage`` on the tests of this tree, after the exclusions, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 14 28 14
+
+   * - Unit
+     - Lines
+     - %
+     - Branches
+     - %
+   * - bxa
+     - 266 of 269
+     - 98.9
+     - 111 of 115
+     - 96.5
+   * - common
+     - 106 of 106
+     - 100.0
+     - 42 of 42
+     - 100.0
+   * - csr
+     - 601 of 601
+     - 100.0
+     - 169 of 169
+     - 100.0
+   * - evb
+     - 848 of 851
+     - 99.6
+     - 329 of 330
+     - 99.7
+   * - l1b
+     - 382 of 388
+     - 98.5
+     - 155 of 157
+     - 98.7
+   * - lrx
+     - 78 of 78
+     - 100.0
+     - 33 of 33
+     - 100.0
+   * - rin
+     - 295 of 295
+     - 100.0
+     - 127 of 127
+     - 100.0
+   * - srp
+     - 147 of 147
+     - 100.0
+     - 57 of 57
+     - 100.0
+   * - tcd
+     - 104 of 104
+     - 100.0
+     - 37 of 37
+     - 100.0
+   * - tet
+     - 76 of 76
+     - 100.0
+     - 27 of 27
+     - 100.0
+   * - top
+     - 22 of 22
+     - 100.0
+     - none
+     -
+   * - tpg
+     - 246 of 246
+     - 100.0
+     - 88 of 88
+     - 100.0
+   * - ttx
+     - 67 of 67
+     - 100.0
+     - 29 of 29
+     - 100.0
+   * - all
+     - 3,238 of 3,250
+     - 99.6
+     - 1,204 of 1,211
+     - 99.4
+
+``rtl/pkg`` holds no code that Verilator counts. All 88 cover points were hit. The points left
+uncovered are the saturation of a gap-detector run length, the histogram's reduction of a window
+start beyond the orbit length and its orbit-length clamps, a saturated owed count and the merge of
+two lost or flushed runs in the latency buffer's run queue, and the default arm of the output
+handler's state decoder.

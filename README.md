@@ -29,13 +29,14 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 - Four row builders that publish only after the readout energy filter has decided, and an output handler with CRC-32 trailers, backpressure and truncation at resync.
 - APB4 registers with staging, active and last-applied copies, parity scrub, error counters and a spy buffer.
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
+The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`), the review table [doc/design_review.rst](doc/design_review.rst) and the test plan with its cover points [doc/test_plan.rst](doc/test_plan.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
 
 ## Build and test
 
 ```
 make lint     # Verilator -Wall and slang on every shipped build
 make test     # self-checking unit and top-level tests
+make coverage # the same tests under Verilator: line, branch and cover-point coverage
 make elab     # synthesis read of every build: no latch, loop, undriven or multiply driven net
 make mutants  # deliberate one-line test bugs, each run against the test that should catch it
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch
@@ -43,7 +44,7 @@ make model    # Murphi model of the event-slot protocol (outside CI)
 make regs     # regenerate the register package, C header and register manual
 ```
 
-CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab mutant-proofs mutants` and then `make test`.
+CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab mutant-proofs mutants`, then `make test` and `make coverage`.
 
 ## Measured results
 
@@ -59,6 +60,8 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 | mutants | every row killed or proved equivalent, at most two waived | 26 of 30 killed by their tests, 4 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765 and 531,061 states, no violation, 25 s and 31 s | `make model` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.6% of lines and 99.4% of branches overall, every unit at least 98.5% of lines and 96.5% of branches | `make coverage` |
+| cover points of the test plan | every point hit | 88 of 88 hit | `make coverage` |
 
 Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
@@ -68,4 +71,4 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - With an orbit length that is not a multiple of 16, halo ring entries of the last `N mod 16` bunches of an orbit are shared with bunches 0 onward, and when that remainder is below the halo deadline one crossing of each pair is counted missing and its edge towers are forced. This widens readout and never narrows it.
 - The Murphi output model checks slightly looser lost-L1A rules than the RTL follows (every L1A lost until resync after one loss, event-counter reset deferred while FULL). The differences are listed in doc/event_protocol.rst, and the output model has not been rerun with the RTL's rules. A full run queue does not force the throttle to FULL.
 - The port `csr_rin_timeout` of the readout input is unused, because slot timeouts are generated centrally in the latency buffer.
-- Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
+- Formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
