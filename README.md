@@ -30,22 +30,27 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 - A throttle with warning and busy levels that have hysteresis, and FULL and OUT_OF_SYNC states that hold until resync.
 - APB4 registers with one wait state, staging, active and last-applied copies, parity scrub, error counters and a spy buffer.
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the formal proofs [doc/formal.rst](doc/formal.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
+The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the formal proofs [doc/formal.rst](doc/formal.rst), the test plan with its cover points [doc/test_plan.rst](doc/test_plan.rst), the layout [doc/layout.rst](doc/layout.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
 
 ## Build and test
 
 ```
-make lint     # Verilator -Wall and slang on every shipped build
-make test     # self-checking unit and top-level tests
-make elab     # synthesis read of every build: no latch, loop, undriven or multiply driven net
-make formal   # SymbiYosys proofs of event order, slot ownership, block FIFOs, progress and throttle
-make mutants  # deliberate one-line test bugs, each run against the test that should catch it
+make lint       # Verilator -Wall and slang on every shipped build
+make test       # self-checking unit and top-level tests on the simulator
+make elab       # synthesis read of every build: no latch, loop, undriven or multiply driven net
+make formal     # SymbiYosys proofs of event order, slot ownership, block FIFOs, progress and throttle
+make coverage   # the same tests under Verilator: line, branch and cover-point coverage
+make mutants    # deliberate one-line test bugs, each run against the test that should catch it
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch
-make model    # Murphi model of the event-slot protocol (outside CI)
-make regs     # regenerate the register package, C header and register manual
+make synth      # full-size synthesis at the slow corner, static timing at both corners (outside CI)
+make equiv      # equivalence of the synthesized netlist and the RTL (outside CI)
+make gls        # the synthesized netlist under the simulator (outside CI)
+make pnr        # layout of the units under the stock OpenROAD flow (outside CI)
+make model      # Murphi models of the event-slot protocol (outside CI)
+make regs       # regenerate the register package, C header and register manual
 ```
 
-CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` and runs `make lint elab mutant-proofs mutants`, then `make formal` and `make test`.
+CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and runs `make lint elab mutant-proofs mutants`, then `make formal`, `make test` and `make coverage`. Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -58,13 +63,25 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 | output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 44 beats | same |
 | stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 89 beats | same |
 | suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact | same |
-| mutants | every row killed or proved equivalent, at most two waived | 26 of 30 killed by their tests, 4 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
-| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765 and 531,061 states, no violation, 25 s and 31 s | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 9 of 10 proofs pass (8 unbounded, 1 bounded at 12 cycles) and all 8 cover runs reach their cases, in 3 to 5 minutes with two at a time; `throttle_cause` fails (known issue) | `make formal` |
+| mutants | every row killed or proved equivalent, at most two waived | 30 live rows: 26 killed by their tests, 3 proved equivalent, 1 waived (m31, reason in `dv/mutants/waivers.tsv`); 2 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
+| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765, 618,073 and 347,598 states (protocol, output, output at 16 runs), no violation, 89 s, 73 s and 81 s at a load average of 25 | `make model` |
+| formal proofs | every proof passes, a bounded one states its depth | 10 of 10 proofs pass (9 unbounded, `l1b_order` bounded at 12 cycles) and all 8 cover runs reach their cases, 18 runs in about 6 minutes with two at a time | `make formal` |
+| cells and area, full size | (reported) | 934,091 cells (204,199 registers), 250,809 um2 with 58 macros (21 fakeram7_256x256, 3 fakeram7_64x256, 34 fakeram_256x128, 2,539,520 bits); largest array in flops 3,456 bits | `make synth` |
+| setup slack, slow corner, 384 MHz | no negative slack | +530 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout; +879 ps by static timing with ideal clocks | `make synth` |
+| hold slack, fast corner, before the clock tree | reported | -19 ps at the histogram macro's write-data pins (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
+| equivalence, synthesized netlist against the RTL | proved | equivalent, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), about 6 minutes | `make equiv` |
+| gate-level netlist from X | every control output known after reset | known in reset and in the 200 cycles after it | `make gls` |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.6% of lines and 99.4% of branches overall, every unit at least 98.5% of lines and 96.5% of branches | `make coverage` |
+| cover points of the test plan | every point hit | 88 of 88 hit | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
 Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
 ## Known issues
 
-- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue.
+- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
+- Mutant m31 is waived: it sets a slot's flags-ready bit at allocation, and no test tells it apart, because the flags of a slot are always committed before its broadcast, while an equivalence proof over the timing unit and the latency buffer gave no answer in 14 minutes. The guard it changes in `gt_l1b_slots` appears never to act and was left in place.
+- The case that `tcd_full_cause` was written for (a resync strobe right after the strobe of a lost L1A) is no longer reached by its seed since the port registers moved the timing unit by one cycle. The proof `throttle_cause` covers it and fails on the earlier RTL.
+- In `trigger_top` and `trigger_lock` most error-counter reads complete after the link stimulus has ended and are not scored against the model, so those counters are checked by the unit tests and `csr_status` only.
+- Hold at the fast corner is negative before the clock tree (-19 ps at macro data pins, `make synth`). It is left to the layout's hold repair.
+- Every test runs twice in CI, once on the simulator and once under Verilator for coverage.
