@@ -26,9 +26,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold is repaired to 20 ps of slack, not 0. The macros' Liberty has a single corner, so
-# their pins' hold at BC is fixed, and paths into them lost up to 20 ps of hold when the
-# routed wires were extracted.
+# Hold is repaired to 20 ps of slack, not 0, because a path into a macro pin that met hold
+# at repair missed it at BC once the routed wires were extracted.
 export HOLD_SLACK_MARGIN = 20
 
 # the derandomizer macro is 84 um tall, more than the side of a square core at 50 percent

@@ -40,6 +40,7 @@ make elab     # synthesis read of every build: no latch, loop, undriven or multi
 make mutants  # deliberate one-line test bugs, each run against the test that should catch it
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch
 make model    # Murphi model of the event-slot protocol (outside CI)
+make pnr      # layout of each unit top, report check and equivalence of the routed netlist (outside CI)
 make regs     # regenerate the register package, C header and register manual
 ```
 
@@ -57,6 +58,7 @@ CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt` a
 | stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 89 beats | same |
 | suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact | same |
 | mutants | every row killed or proved equivalent, at most two waived | 26 of 30 killed by their tests, 4 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
+| unit layouts at 384 MHz, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | 9 of 11 unit tops pass, all 11 routed with no DRC violation and proved equal, `gt_l1b` and `gt_evb` miss hold ([doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765 and 531,061 states, no violation, 25 s and 31 s | `make model` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
@@ -67,4 +69,5 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - The run queue of lost and flushed events holds 16 runs. A new run starts at every resync or event-counter reset that finds events still pending. If a seventeenth run is needed, the two oldest flushed runs merge (or the L1A joins the newest run), and the lost or flushed fragments of the merged run carry consecutive rather than exact event numbers. Normal and empty fragments always keep their own numbers.
 - The Murphi output model checks slightly looser lost-L1A rules than the RTL follows (every L1A lost until resync after one loss, event-counter reset deferred while FULL). The differences are listed in doc/event_protocol.rst, and the output model has not been rerun with the RTL's rules. A full run queue does not force the throttle to FULL.
 - The port `csr_rin_timeout` of the readout input is unused, because slot timeouts are generated centrally in the latency buffer.
-- Coverage (line, branch and cover points), formal proofs and the synthesis, layout and equivalence runs (`make synth`, `make pnr`) are not built yet.
+- Coverage (line, branch and cover points), formal proofs and the synthesis and equivalence runs (`make synth`) are not built yet.
+- The layouts of `gt_l1b` and `gt_evb` miss hold (`gt_l1b` -127.2 ps at WC and -89.8 ps at BC, `gt_evb` -15.8 ps at BC). The clock trees of these macro-heavy units are long, and hold repair reaches its buffer limit before every path is padded (doc/layout.rst).
