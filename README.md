@@ -17,6 +17,10 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
  APB4 <---> gt_csr (shadow registers, scrub, counters, spy buffer) -----+
 ```
 
+## Release status
+
+Every feature of the specification is built and every target below is measured. Release 1.0 is held back by the layout: `make pnr` routes all eleven unit tops without a router DRC violation and proves each routed netlist equal to its RTL, but the layouts of `gt_l1b` and `gt_evb` miss hold (see the known issues). Nothing in the known-issues list is a data corruption or a hang.
+
 ## Features
 
 - Trigger link framing that tests every word position at once, locks on three good frames, moves the lock at once after a word slip and zeroes bad frames without shifting the timing.
