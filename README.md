@@ -90,5 +90,5 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - In `trigger_top` and `trigger_lock` most error-counter reads complete after the link stimulus has ended and are not scored against the model, so those counters are checked by the unit tests and `csr_status` only.
 - Hold at the fast corner is negative before the clock tree (-19 ps at macro data pins, `make synth`). It is left to the layout's hold repair.
 - The unit layouts of `gt_l1b` and `gt_evb` miss hold after two attempts each, with best figures of -127.2 ps at WC and -89.8 ps at BC for `gt_l1b` (port `tpg_l1b_prim` to `u_lbuf.prim_index_q`) and -15.8 ps at BC for `gt_evb` (into a block FIFO macro's write data), so `make pnr` fails on them. The macros give these units clock trees of 234 to 556 ps, and the unit SDC gives their inputs 50 ps of minimum delay as if they were chip ports, so hold repair reaches its buffer limit. A layout of the whole block, where these ports are driven by flops on the same tree, has not been run.
-- `readout_throttle_states` fails, and is run as a known issue. After the missing BC0 of that test, the readout invariant check looks the fragments that follow the resync up by the bunch and orbit of the planned L1As and finds none, although the same fragments match the model beat for beat. Which side counts the orbit differently after a missing BC0 has not been found.
+- `readout_throttle_states` fails, and is run as a known issue. After the missing BC0 of that test, the readout invariant check looks the fragments that follow the resync up by the bunch and orbit of the planned L1As and finds none, although the same fragments match the model beat for beat. The fault is taken to lie in the check's lookup, but it has not been found.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage.
