@@ -74,7 +74,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | setup slack, slow corner, 384 MHz | no negative slack | +530 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout; +879 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19 ps at the histogram macro's write-data pins (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
 | equivalence, synthesized netlist against the RTL | proved | equivalent, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), about 6 minutes | `make equiv` |
-| gate-level netlist from X | every control output known after reset | known in reset and in the 200 cycles after it | `make gls` |
+| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | every control output known in reset and in the 200 cycles after it; `lock_from_power_up` (trigger) and `suppression_selective` (readout, every fragment against the model) pass on the synthesized netlist | `make gls` |
 | unit layouts at 384 MHz, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops routed with no router DRC violation and proved equal to their RTL; 9 of 11 meet setup and hold at both corners, `gt_l1b` and `gt_evb` miss hold (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.6% of lines and 99.4% of branches overall, every unit at least 98.5% of lines and 96.5% of branches | `make coverage` |
 | cover points of the test plan | every point hit | 88 of 88 hit | `make coverage` |
