@@ -8,7 +8,7 @@ from pathlib import Path
 import yaml
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -165,10 +165,6 @@ class Env:
     async def start(self):
         for name in TOP_INPUTS if self.top else INPUTS:
             getattr(self.dut, name).value = 0
-        # an edge on rst_n, so that asynchronous resets act before the first clock in every
-        # simulator, also from a random start state
-        self.dut.rst_n.value = 1
-        await Timer(1, unit="ps")
         self.dut.rst_n.value = 0
         Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
         self.apb = ApbMaster(Apb4Bus.from_entity(self.dut), self.dut.clk)

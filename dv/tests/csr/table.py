@@ -10,7 +10,10 @@ TESTS = [
     dict(name="csr_spy", toplevel="gt_csr", filelists=CSR, module="test_csr_spy"),
     dict(name="csr_map_two_state", toplevel="gt_csr", filelists=CSR, module="test_csr_map",
          seeds=[1, 2], two_state="gt_csr",
-         env={"COCOTB_TEST_FILTER": "reset_values|access_types|reset_mid_transfer"}),
+         env={"COCOTB_TEST_FILTER": "reset_values|access_types|reset_mid_transfer"},
+         verilator_skip="Verilator starts every variable at random and applies a reset that is "
+                        "low from time 0 only at the first clock edge, so the checker sees the random "
+                        "pready of that edge; the simulator runs it from a random state of gt_csr"),
     dict(name="csr_spy_two_state", toplevel="gt_csr", filelists=CSR, module="test_csr_spy",
          seeds=[3], two_state="gt_csr"),
 ]

@@ -76,7 +76,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | equivalence, synthesized netlist against the RTL | proved | equivalent, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), about 6 minutes | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | every control output known in reset and in the 200 cycles after it; `lock_from_power_up` (trigger) and `suppression_selective` (readout, every fragment against the model) pass on the synthesized netlist | `make gls` |
 | unit layouts at 384 MHz, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops routed with no router DRC violation and proved equal to their RTL; 9 of 11 meet setup and hold at both corners, `gt_l1b` and `gt_evb` miss hold (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.6% of lines and 99.4% of branches overall, every unit at least 98.5% of lines and 96.5% of branches | `make coverage` |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.1% of branches overall; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 98.9% and 96.6% | `make coverage` |
 | cover points of the test plan | every point hit | 88 of 88 hit | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
@@ -91,4 +91,4 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - Hold at the fast corner is negative before the clock tree (-19 ps at macro data pins, `make synth`). It is left to the layout's hold repair.
 - The unit layouts of `gt_l1b` and `gt_evb` miss hold after two attempts each, with best figures of -127.2 ps at WC and -89.8 ps at BC for `gt_l1b` (port `tpg_l1b_prim` to `u_lbuf.prim_index_q`) and -15.8 ps at BC for `gt_evb` (into a block FIFO macro's write data), so `make pnr` fails on them. The macros give these units clock trees of 234 to 556 ps, and the unit SDC gives their inputs 50 ps of minimum delay as if they were chip ports, so hold repair reaches its buffer limit. A layout of the whole block, where these ports are driven by flops on the same tree, has not been run.
 - `readout_throttle_states` fails, and is run as a known issue. After the missing BC0 of that test, the readout invariant check looks the fragments that follow the resync up by the bunch and orbit of the planned L1As and finds none, although the same fragments match the model beat for beat. The fault is taken to lie in the check's lookup, but it has not been found.
-- Every test runs twice in CI, once on the simulator and once under Verilator for coverage.
+- Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
