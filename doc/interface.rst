@@ -3,7 +3,7 @@ Giau-TRC interface specification
 
 Giau-TRC concentrates the trigger and readout data of one tile of 4 x 8 calorimeter towers. Tower ``t`` (0 to 31) sits at row ``t / 8`` and column ``t % 8``. Row 0 is the north edge of the tile and column 0 its west edge. Each tower has one trigger link (link ``t``), carrying five 14-bit strip sums per bunch crossing, and one readout link (link ``t``), carrying 25 crystal channels of six 16-bit samples per accepted event.
 
-The trigger path turns the 160 strips into 32 trigger primitives, four quadrant sums, a total energy with three window bits and the selective-readout classes, and sends them on two trigger output lanes at a fixed latency. The readout path keeps the trigger record of every crossing in a latency buffer. On a Level-1 accept (L1A) it collects one packet from each readout link, zero-suppresses it according to the selective-readout flags, filters the event on its readout energy and emits exactly one fragment per L1A on a 128-bit AXI4-Stream.
+The trigger path turns the 160 strips into 32 trigger primitives, four quadrant sums, a total energy with three window bits, up to eight electron and photon candidates and the selective-readout classes, and sends them on three trigger output lanes at a fixed latency. The readout path keeps the trigger record of every crossing in a latency buffer. On a Level-1 accept (L1A) it collects one packet from each readout link, zero-suppresses it according to the selective-readout flags, filters the event on its readout energy and emits exactly one fragment per L1A on a 128-bit AXI4-Stream.
 
 This document specifies everything that is visible at the ports and registers. The reference model and the tests are written from it.
 
@@ -91,13 +91,13 @@ Top-level ports
      - out
      - high-interest bits of this tile's edge towers
    * - ``tt_data_o``
-     - 2 x 32
+     - 3 x 32
      - out
      - trigger output lanes, lane ``k`` in bits ``[32k+31:32k]``
    * - ``tt_valid_o``
      - 2
      - out
-     - lane word valid
+     - lane word valid, both bits equal, for all three lanes
    * - ``m_axis_tdata``
      - 128
      - out
@@ -305,10 +305,30 @@ The quadrant sums add the linear ``Et`` of eight towers each:
 
 Each quadrant sum is 19 bits. The total is ``clamp(q0 + q1 + q2 + q3 - TET_OFFSET, 0, 2**21 - 1)``, where ``TET_OFFSET`` is a signed 22-bit value. The window bits are ``above_min = total > TET_MIN``, ``above_max = total > TET_MAX`` and ``in_window = above_min and not above_max``.
 
+Cluster finder
+--------------
+
+The cluster finder looks for electron and photon candidates in every aligned crossing. It works on the linear ``Et``, the tower error bits and the fine-grain bits of the primitive generator for that crossing. Towers outside the tile count as ``Et`` 0. The neighbours of tower (r, c) are the in-tile towers at most one row and one column away from it. Neighbours before it are (r - 1, c - 1), (r - 1, c), (r - 1, c + 1) and (r, c - 1), and neighbours after it are (r, c + 1), (r + 1, c - 1), (r + 1, c) and (r + 1, c + 1).
+
+Tower ``t`` is a seed when ``Et[t] > CLU_SEED`` and ``Et[t]`` is greater than the ``Et`` of every neighbour before it and not less than the ``Et`` of every neighbour after it. Of two equal neighbours only the one with the lower index can be a seed, and no two seeds are neighbours, so a tile holds at most eight seeds.
+
+For a seed at (r, c):
+
+* ``E`` is the sum of the ``Et`` of the seed and its in-tile neighbours, at full width (20 bits).
+* The energy is 255 when any tower of the in-tile 3 x 3 has ``Et`` 65,535, and ``min(255, E >> CLU_CFG.SHIFT)`` otherwise.
+* The core is the largest of the four in-tile 2 x 2 sums that contain the seed, that is the sums over rows ``{r - 1, r}`` or ``{r, r + 1}`` and columns ``{c - 1, c}`` or ``{c, c + 1}``, with towers outside the tile as 0.
+* The isolation bit is set when the seed is not on the tile edge (row 1 or 2 and column 1 to 6) and ``256 * (E - core) < CLU_CFG.ISO_FRAC * E``. A seed on the edge has part of its 3 x 3 in another tile and always has isolation 0.
+* The error bit is set when any tower of the in-tile 3 x 3 is in error.
+* The fine-grain bit is the seed's own fine-grain bit.
+
+A candidate is the 16-bit word ``{tower[4:0], fine_grain, isolation, error, energy[7:0]}``. The candidates of a crossing are listed in ascending tower order in positions 0 to ``count - 1`` of eight positions, with ``count`` (0 to 8) the number of seeds, and the unused positions are zero.
+
+``CLU_SEED`` and ``CLU_CFG`` are trigger-path settings and change at the BC0-tagged crossing (`Configuration changes at BC0`_). With ``CLU_SEED`` at 65,535 no tower is a seed.
+
 Trigger output
 --------------
 
-Each lane sends 8 words per aligned crossing, one per cycle, with ``tt_valid_o`` high. Lane 0 and lane 1 send their word ``w`` in the same cycle.
+Each lane sends 8 words per aligned crossing, one per cycle, with ``tt_valid_o`` high. The three lanes send their word ``w`` in the same cycle, and lanes 0 and 1 carry the primitives and sums.
 
 .. list-table::
    :header-rows: 1
@@ -333,17 +353,34 @@ Each lane sends 8 words per aligned crossing, one per cycle, with ``tt_valid_o``
      - ``{tower_error[15:0], crc[15:0]}``
      - ``{tower_error[31:16], crc[15:0]}``
 
+Lane 2 carries the candidates of the cluster finder for the same aligned crossing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Lane 2
+   * - 0
+     - ``{bc0_tag, bunch[11:0], 15'b0, count[3:0]}``
+   * - 1 to 4
+     - candidate ``2(w - 1)`` in bits ``[15:0]`` and candidate ``2(w - 1) + 1`` in bits ``[31:16]``
+   * - 5, 6
+     - zero
+   * - 7
+     - ``{16'b0, crc[15:0]}``
+
 Each lane's CRC-16 covers its words 0 to 6 followed by the 16 bits ``[31:16]`` of its word 7, most significant bit first. The bunch count and BC0 tag are those of the aligned crossing.
 
 Latency
 ~~~~~~~
 
-Word 0 of the output frame of capture ``X`` leaves exactly 30 cycles after the capture cycle. A frame completes its record two cycles after its last word, so for a link at delay 0 whose last word of crossing ``n`` arrives two cycles before the capture, the first output word leaves 32 cycles after that last word. The latency holds on every crossing, with bad frames, unlock and mismatch included. After reset, output frames start with the first capture, and ``tt_valid_o`` is high for 8 cycles of every crossing from then on, except across a resync phase shift.
+Word 0 of the output frame of capture ``X`` leaves exactly 30 cycles after the capture cycle. A frame completes its record two cycles after its last word, so for a link at delay 0 whose last word of crossing ``n`` arrives two cycles before the capture, the first output word leaves 32 cycles after that last word. The latency is the same for all three lanes and holds on every crossing, with bad frames, unlock and mismatch included. After reset, output frames start with the first capture, and ``tt_valid_o`` is high for 8 cycles of every crossing from then on, except across a resync phase shift.
 
 Configuration changes at BC0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. With ``CAPTURE_PHASE`` 0 the capture of the BC0 crossing comes before the apply, so ``BX_OFFSET`` must then be at least 1. The filter histories are kept across a change.
+The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``CLU_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. With ``CAPTURE_PHASE`` 0 the capture of the BC0 crossing comes before the apply, so ``BX_OFFSET`` must then be at least 1. The filter histories are kept across a change.
 
 Selective readout
 -----------------
@@ -422,7 +459,7 @@ A missing halo on port n thus forces the whole of row 0, and one on a corner por
 Latency buffer
 --------------
 
-The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
+The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. The candidate part holds the candidate count and the eight candidate positions of the cluster finder. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
 
 An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency reads records that are not yet written, which the stamp check then reports. Each part is decoded on its own:
 
@@ -430,8 +467,9 @@ An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**
 * A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts once, in ``L1B_ECC_DOUBLE`` when any word has a double error and otherwise in ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
 * A bad primitive part gives zeros in the trigger block, except its tower-error word, which comes from the flag part.
 * A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error and missing-halo bits, so an error widens readout.
+* A bad candidate part gives count 0 and eight zero positions in the candidate block. It changes no flag.
 
-``INJECT`` flips one or two bits of codeword 0 of the next written part for tests.
+``INJECT`` flips one or two bits of codeword 0 of the next written part for tests. Codeword 0 of the candidate part holds candidates 0 to 3.
 
 Events
 ------
@@ -442,7 +480,7 @@ Every L1A gets a 24-bit event number, the next in sequence, and exactly one frag
 * normal when the throttle is ``READY`` or ``WARNING`` and one of the 8 derandomizer slots is free,
 * empty otherwise.
 
-Normal and empty events take one L1A FIFO entry, which holds the event number, type, the bunch and orbit counts of the L1A crossing, the slot of a normal event and the trigger record read from the latency buffer. An entry leaves the FIFO in the cycle its fragment's header beat is first presented on the stream.
+Normal and empty events take one L1A FIFO entry, which holds the event number, type, the bunch and orbit counts of the L1A crossing, the slot of a normal event and the trigger record (all three parts) read from the latency buffer. An entry leaves the FIFO in the cycle its fragment's header beat is first presented on the stream.
 
 The first lost L1A sets the throttle to ``FULL``, and from then on every L1A is lost until the next resync. Lost events are recorded as runs of consecutive event numbers in the order of the output, so every lost L1A still gives a lost fragment with its own number in its place. After a lost L1A an ECR is deferred to the next resync, which zeroes the event number anyway. The run structure is given in :doc:`event_protocol`.
 
@@ -548,13 +586,13 @@ Header beat:
    * - 0
      - ``{8'hF0, event[23:0]}``
    * - 1
-     - ``{type[2:0], 17'b0, bunch[11:0]}``, bunch count of the L1A crossing
+     - ``{type[2:0], version[3:0], 13'b0, bunch[11:0]}``, bunch count of the L1A crossing
    * - 2
      - orbit count of the L1A crossing
    * - 3
      - ``{status[15:0], length[15:0]}``, length in beats including header and trailer
 
-Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. Status bits:
+Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. The format version names the layout of the fragment. It is 1 in every fragment, for the layout given here with the candidate block. Version 0 is the earlier layout, which has no candidate block and no candidate status bits. Status bits:
 
 .. list-table::
    :header-rows: 1
@@ -577,12 +615,16 @@ Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. Status bits:
      - readout energy incomplete
    * - 9
      - renumbered, the fragment belongs to a merged run (`Run queue limit`_)
-   * - 15 to 10
+   * - 10
+     - candidate part had a corrected single error
+   * - 11
+     - candidate part bad
+   * - 15 to 12
      - zero
 
-Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits and bit 9. Rejected fragments also carry bits 4 to 8.
+Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits (0 to 3, 10 and 11) and bit 9. Rejected fragments also carry bits 4 to 8.
 
-A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
+A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the candidate block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
 
 Trigger block:
 
@@ -613,6 +655,19 @@ Flag block:
      - words 0 and 1 the flags of towers 0 to 15 and 16 to 31 (2 bits per tower, tower ``t`` at bits ``[2(t%16)+1:2(t%16)]``), words 2 and 3 the classes packed the same way
    * - 1
      - word 0 ``{4'b0, E[27:0]}``, word 1 ``{forced[15:0], others[15:0]}`` summed over the complete links, word 2 ``{24'b0, halo_missing[7:0]}``, word 3 zero
+
+Candidate block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - Content
+   * - 0
+     - word 0 ``{8'hC0, 20'b0, count[3:0]}``, words 1 to 3 zero
+   * - 1
+     - word ``k`` holds candidate ``2k`` in bits ``[15:0]`` and candidate ``2k + 1`` in bits ``[31:16]``, as read from the latency buffer
 
 A data block holds 32-bit words packed four to a beat, in order, the last beat padded with zero words:
 
@@ -749,7 +804,7 @@ Errors
      - ``L1B_ECC_SINGLE``
      - header status
    * - latency-buffer double error, stale row
-     - part bad, flags FORCED
+     - part bad; for the flag part flags FORCED, for the candidate part no candidates
      - ``L1B_ECC_DOUBLE``, ``L1B_STALE``
      - header status, ``IRQ ECC_DOUBLE``
    * - L1A FIFO full

@@ -5,6 +5,7 @@
 -F bxa/bxa.f
 -F tpg/tpg.f
 -F tet/tet.f
+-F clu/clu.f
 -F srp/srp.f
 -F ttx/ttx.f
 -F l1b/l1b.f

@@ -318,6 +318,22 @@
 #define GT_HALO_MISSING_VALUE_SHIFT 0u
 #define GT_HALO_MISSING_VALUE_MASK 0x000000FFu
 
+/* clu_seed: seed threshold of the cluster finder, a seed has Et above it */
+#define GT_CLU_SEED_ADDR 0x02A0u
+#define GT_CLU_SEED_ACTIVE_ADDR (GT_CLU_SEED_ADDR + GT_ACTIVE_OFFSET)
+#define GT_CLU_SEED_RESET 0x00000100u
+#define GT_CLU_SEED_VALUE_SHIFT 0u
+#define GT_CLU_SEED_VALUE_MASK 0x0000FFFFu
+
+/* clu_cfg: cluster energy shift and isolation fraction */
+#define GT_CLU_CFG_ADDR 0x02A4u
+#define GT_CLU_CFG_ACTIVE_ADDR (GT_CLU_CFG_ADDR + GT_ACTIVE_OFFSET)
+#define GT_CLU_CFG_RESET 0x00001A08u
+#define GT_CLU_CFG_SHIFT_SHIFT 0u
+#define GT_CLU_CFG_SHIFT_MASK 0x0000000Fu
+#define GT_CLU_CFG_ISO_FRAC_SHIFT 8u
+#define GT_CLU_CFG_ISO_FRAC_MASK 0x0000FF00u
+
 /* srp_thr: tower t classification thresholds */
 #define GT_SRP_THR_BASE 0x0300u
 #define GT_SRP_THR_STRIDE 0x4u

@@ -70,8 +70,19 @@ package gt_pkg;
   localparam int unsigned TSUM_W = 21;
   localparam int unsigned OFFSET_W = 22;
 
-  // trigger output
+  // cluster finder
+  localparam int unsigned MAX_CANDIDATES = 8;
+  localparam int unsigned CAND_COUNT_W = $clog2(MAX_CANDIDATES + 1);
+  localparam int unsigned CLUSTER_SUM_W = 20;
+  localparam int unsigned CAND_ENERGY_W = 8;
+  localparam int unsigned ISO_FRAC_W = 8;
+  localparam int unsigned CAND_W = 16;
+
+  // trigger output: lanes 0 and 1 carry the primitives and sums, lane 2 the
+  // candidates, and one valid covers all three
   localparam int unsigned NUM_LANES = 2;
+  localparam int unsigned CAND_LANE = NUM_LANES;
+  localparam int unsigned NUM_TT_LANES = NUM_LANES + 1;
   localparam int unsigned LANE_WORDS = 8;
   localparam int unsigned TRIGGER_LATENCY = 32;
   // The capture runs a cycle behind the capture phase at the ports, because
@@ -146,6 +157,10 @@ package gt_pkg;
   localparam logic [7:0] FRAG_HEADER_MARKER = 8'hF0;
   localparam logic [7:0] FRAG_TRAILER_MARKER = 8'hF1;
   localparam logic [7:0] BLOCK_MARKER = 8'hB0;
+  localparam logic [7:0] CAND_BLOCK_MARKER = 8'hC0;
+  localparam int unsigned FRAG_VERSION_W = 4;
+  localparam logic [FRAG_VERSION_W-1:0] FRAG_VERSION = 4'd1;
+  localparam int unsigned CAND_BLOCK_BEATS = 2;
 
   typedef enum logic [2:0] {
     THROTTLE_READY       = 3'd0,
@@ -224,6 +239,22 @@ package gt_pkg;
     logic [NUM_TOWERS-1:0][CET_W-1:0] cet;
   } gt_prim_t;
 
+  // one electron or photon candidate, as sent on lane 2 and in the fragment
+  typedef struct packed {
+    logic [TOWER_W-1:0]       tower;
+    logic                     fine_grain;
+    logic                     isolated;
+    logic                     error;
+    logic [CAND_ENERGY_W-1:0] energy;
+  } gt_candidate_t;
+
+  // candidates of one aligned crossing, in tower order, unused positions zero
+  typedef struct packed {
+    gt_xing_tag_t                         tag;
+    logic [CAND_COUNT_W-1:0]              count;
+    gt_candidate_t [MAX_CANDIDATES-1:0]   cand;
+  } gt_candidates_t;
+
   // total energy result
   typedef struct packed {
     gt_xing_tag_t                         tag;
@@ -300,6 +331,12 @@ package gt_pkg;
   } gt_tet_cfg_t;
 
   typedef struct packed {
+    logic [ET_W-1:0]       seed_thr;
+    logic [SHIFT_W-1:0]    shift;
+    logic [ISO_FRAC_W-1:0] iso_frac;
+  } gt_clu_cfg_t;
+
+  typedef struct packed {
     logic [NUM_TOWERS-1:0][ET_W-1:0] low_thr;
     logic [NUM_TOWERS-1:0][ET_W-1:0] high_thr;
     logic [DEADLINE_W-1:0]           halo_deadline;
@@ -339,7 +376,8 @@ package gt_pkg;
     INJECT_LB_PRIM = 3'd1,
     INJECT_LB_FLAG = 3'd2,
     INJECT_DERAND = 3'd3,
-    INJECT_CONFIG = 3'd4
+    INJECT_CONFIG = 3'd4,
+    INJECT_LB_CAND = 3'd5
   } gt_inject_target_e;
 
   typedef struct packed {
@@ -439,6 +477,10 @@ package gt_pkg;
     logic                                 prim_bad;
     logic                                 flag_single;
     logic                                 flag_bad;
+    logic                                 cand_single;
+    logic                                 cand_bad;
+    logic [CAND_COUNT_W-1:0]              cand_count;
+    gt_candidate_t [MAX_CANDIDATES-1:0]   cand;
     logic [NUM_TOWERS-1:0][CET_W-1:0]     cet;
     logic [NUM_TOWERS-1:0]                fine_grain;
     logic [NUM_TOWERS-1:0]                tower_error;

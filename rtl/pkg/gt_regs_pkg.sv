@@ -402,6 +402,22 @@ package gt_regs_pkg;
   localparam int unsigned HALO_MISSING_VALUE_LSB = 0;
   localparam int unsigned HALO_MISSING_VALUE_W = 8;
 
+  // clu_seed
+  localparam logic [15:0] CLU_SEED_ADDR = 16'h02A0;
+  localparam logic [31:0] CLU_SEED_MASK = 32'h0000FFFF;
+  localparam logic [31:0] CLU_SEED_RESET = 32'h00000100;
+  localparam int unsigned CLU_SEED_VALUE_LSB = 0;
+  localparam int unsigned CLU_SEED_VALUE_W = 16;
+
+  // clu_cfg
+  localparam logic [15:0] CLU_CFG_ADDR = 16'h02A4;
+  localparam logic [31:0] CLU_CFG_MASK = 32'h0000FF0F;
+  localparam logic [31:0] CLU_CFG_RESET = 32'h00001A08;
+  localparam int unsigned CLU_CFG_SHIFT_LSB = 0;
+  localparam int unsigned CLU_CFG_SHIFT_W = 4;
+  localparam int unsigned CLU_CFG_ISO_FRAC_LSB = 8;
+  localparam int unsigned CLU_CFG_ISO_FRAC_W = 8;
+
   // srp_thr
   localparam logic [15:0] SRP_THR_ADDR = 16'h0300;
   localparam logic [31:0] SRP_THR_MASK = 32'hFFFFFFFF;
@@ -695,7 +711,7 @@ package gt_regs_pkg;
   localparam int unsigned SPY_DATA_VALUE_W = 32;
 
   // shadowed words in address order
-  localparam int unsigned SHADOW_WORDS = 155;
+  localparam int unsigned SHADOW_WORDS = 157;
   localparam int unsigned ORBIT_LEN_SHADOW = 0;
   localparam int unsigned TIMING_CFG_SHADOW = 1;
   localparam int unsigned LINK_DELAY_SHADOW = 2;
@@ -713,13 +729,15 @@ package gt_regs_pkg;
   localparam int unsigned TET_OFFSET_SHADOW = 86;
   localparam int unsigned TET_MIN_SHADOW = 87;
   localparam int unsigned TET_MAX_SHADOW = 88;
-  localparam int unsigned SRP_THR_SHADOW = 89;
+  localparam int unsigned CLU_SEED_SHADOW = 89;
+  localparam int unsigned CLU_CFG_SHADOW = 90;
+  localparam int unsigned SRP_THR_SHADOW = 91;
   localparam int unsigned SRP_THR_SHADOW_STEP = 1;
-  localparam int unsigned ZS_CFG_SHADOW = 121;
-  localparam int unsigned ZS_THR_SHADOW = 122;
-  localparam int unsigned FORCE_MASK_SHADOW = 123;
+  localparam int unsigned ZS_CFG_SHADOW = 123;
+  localparam int unsigned ZS_THR_SHADOW = 124;
+  localparam int unsigned FORCE_MASK_SHADOW = 125;
   localparam int unsigned FORCE_MASK_SHADOW_STEP = 1;
-  localparam logic [154:0][15:0] SHADOW_ADDR = {
+  localparam logic [156:0][15:0] SHADOW_ADDR = {
       16'h05FC,
       16'h05F8,
       16'h05F4,
@@ -786,6 +804,8 @@ package gt_regs_pkg;
       16'h0308,
       16'h0304,
       16'h0300,
+      16'h02A4,
+      16'h02A0,
       16'h0288,
       16'h0284,
       16'h0280,
@@ -876,7 +896,7 @@ package gt_regs_pkg;
       16'h002C,
       16'h0028
   };
-  localparam logic [154:0][31:0] SHADOW_MASK = {
+  localparam logic [156:0][31:0] SHADOW_MASK = {
       32'h01FFFFFF,
       32'h01FFFFFF,
       32'h01FFFFFF,
@@ -943,6 +963,8 @@ package gt_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
+      32'h0000FF0F,
+      32'h0000FFFF,
       32'h001FFFFF,
       32'h001FFFFF,
       32'h003FFFFF,
@@ -1033,7 +1055,7 @@ package gt_regs_pkg;
       32'h0FFF0007,
       32'h00001FFF
   };
-  localparam logic [154:0][31:0] SHADOW_RESET = {
+  localparam logic [156:0][31:0] SHADOW_RESET = {
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1100,6 +1122,8 @@ package gt_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
+      32'h00001A08,
+      32'h00000100,
       32'h001FFFFF,
       32'h00000000,
       32'h00000000,

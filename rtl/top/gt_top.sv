@@ -63,7 +63,7 @@ module gt_top
     output logic [              BUNCH_W-1:0] halo_nw_out_stamp_o,
     output logic                             halo_nw_out_edge_o,
     // trigger output
-    output logic [NUM_LANES*LINK_WORD_W-1:0] tt_data_o,
+    output logic [NUM_TT_LANES*LINK_WORD_W-1:0] tt_data_o,
     output logic [            NUM_LANES-1:0] tt_valid_o,
     // event output
     output logic [               BEAT_W-1:0] m_axis_tdata,
@@ -110,6 +110,7 @@ module gt_top
   logic                                                          csr_bxa_hist_start;
   gt_tpg_cfg_t                                                   csr_tpg_cfg;
   gt_tet_cfg_t                                                   csr_tet_cfg;
+  gt_clu_cfg_t                                                   csr_clu_cfg;
   gt_srp_cfg_t                                                   csr_srp_cfg;
   gt_readout_cfg_t                                               csr_readout_cfg;
   logic             [     NUM_LINKS-1:0][CHANNELS_PER_TOWER-1:0] csr_force_mask_q;
@@ -143,7 +144,9 @@ module gt_top
   logic                                                          srp_l1b_valid;
   logic             [NUM_HALO_PORTS-1:0]                         srp_csr_halo_missing;
 
-  logic             [     NUM_LANES-1:0][       LINK_WORD_W-1:0] ttx_lane_data;
+  gt_candidates_t                                                clu_cand;
+  logic                                                          clu_cand_valid;
+  logic             [  NUM_TT_LANES-1:0][       LINK_WORD_W-1:0] ttx_lane_data;
   logic             [     NUM_LANES-1:0]                         ttx_lane_valid;
 
   logic                                                          l1b_csr_inject_done;
@@ -307,6 +310,19 @@ module gt_top
       .tet_sums_valid(tet_sums_valid)
   );
 
+  // cluster finder
+  gt_clu u_clu (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .csr_clu_cfg       (csr_clu_cfg),
+      .tpg_clu_et        (tpg_et),
+      .tpg_clu_et_valid  (tpg_et_valid),
+      .tpg_clu_prim      (tpg_prim),
+      .tpg_clu_prim_valid(tpg_prim_valid),
+      .clu_cand          (clu_cand),
+      .clu_cand_valid    (clu_cand_valid)
+  );
+
   // selective readout and halo ports
   always_comb begin
     halo_srp_in = '0;
@@ -395,6 +411,8 @@ module gt_top
       .tpg_ttx_valid (tpg_prim_valid),
       .tet_ttx_sums  (tet_sums),
       .tet_ttx_valid (tet_sums_valid),
+      .clu_ttx_cand  (clu_cand),
+      .clu_ttx_valid (clu_cand_valid),
       .ttx_lane_data (ttx_lane_data),
       .ttx_lane_valid(ttx_lane_valid)
   );
@@ -417,6 +435,8 @@ module gt_top
       .tet_l1b_valid       (tet_sums_valid),
       .srp_l1b_flags       (srp_l1b_flags),
       .srp_l1b_valid       (srp_l1b_valid),
+      .clu_l1b_cand        (clu_cand),
+      .clu_l1b_valid       (clu_cand_valid),
       .l1b_rin_bcast       (l1b_rin_bcast),
       .l1b_rin_bcast_valid (l1b_rin_bcast_valid),
       .l1b_rin_timeout     (l1b_rin_timeout),
@@ -524,6 +544,7 @@ module gt_top
       .csr_bxa_hist_start  (csr_bxa_hist_start),
       .csr_tpg_cfg         (csr_tpg_cfg),
       .csr_tet_cfg         (csr_tet_cfg),
+      .csr_clu_cfg         (csr_clu_cfg),
       .csr_srp_cfg         (csr_srp_cfg),
       .csr_readout_cfg     (csr_readout_cfg),
       .csr_inject          (csr_inject),
