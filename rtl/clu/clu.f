@@ -1,0 +1,2 @@
+gt_clu_pkg.sv
+gt_clu.sv
