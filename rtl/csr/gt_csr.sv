@@ -28,6 +28,7 @@ module gt_csr
     output logic                                               csr_bxa_hist_start,
     output gt_tpg_cfg_t                                        csr_tpg_cfg,
     output gt_tet_cfg_t                                        csr_tet_cfg,
+    output gt_clu_cfg_t                                        csr_clu_cfg,
     output gt_srp_cfg_t                                        csr_srp_cfg,
     output gt_readout_cfg_t                                    csr_readout_cfg,
     output gt_inject_t                                         csr_inject,
@@ -343,11 +344,15 @@ module gt_csr
     end
   end
 
-  // total energy and selective readout
+  // total energy, cluster finder and selective readout
   always_comb begin
     csr_tet_cfg.offset = shadow_active[TET_OFFSET_SHADOW][TET_OFFSET_VALUE_LSB+:TET_OFFSET_VALUE_W];
     csr_tet_cfg.window_min = shadow_active[TET_MIN_SHADOW][TET_MIN_VALUE_LSB+:TET_MIN_VALUE_W];
     csr_tet_cfg.window_max = shadow_active[TET_MAX_SHADOW][TET_MAX_VALUE_LSB+:TET_MAX_VALUE_W];
+
+    csr_clu_cfg.seed_thr = shadow_active[CLU_SEED_SHADOW][CLU_SEED_VALUE_LSB+:CLU_SEED_VALUE_W];
+    csr_clu_cfg.shift = shadow_active[CLU_CFG_SHADOW][CLU_CFG_SHIFT_LSB+:CLU_CFG_SHIFT_W];
+    csr_clu_cfg.iso_frac = shadow_active[CLU_CFG_SHADOW][CLU_CFG_ISO_FRAC_LSB+:CLU_CFG_ISO_FRAC_W];
 
     for (int tower = 0; tower < NUM_TOWERS; tower++) begin
       csr_srp_cfg.low_thr[tower] = shadow_active[SRP_THR_SHADOW+tower*SRP_THR_SHADOW_STEP][

@@ -100,7 +100,8 @@ module gt_csr_ctrl
       ctrl_inject <= INJECT_RESET;
     end else if (inject_write) begin
       ctrl_inject <= inject_d;
-      if (inject_target_d >= TargetW'(INJECT_CONFIG)) begin
+      if (inject_target_d == TargetW'(INJECT_CONFIG) ||
+          inject_target_d > TargetW'(INJECT_LB_CAND)) begin
         ctrl_inject[INJECT_TARGET_LSB+:TargetW] <= '0;
       end
     end else if (inject_csr_done) begin

@@ -357,11 +357,11 @@ async def filter_latch(dut):
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def inject_for_units(dut):
-    """Targets 1 to 3 are offered to the units until done, other codes clear at once."""
+    """Targets 1 to 3 and 5 are offered to the units until done, other codes clear at once."""
     env = Env(dut)
     await env.start()
     reg = env.reg("INJECT")
-    for target in (1, 2, 3):
+    for target in (1, 2, 3, 5):
         word = (reg.place("TARGET", target) | reg.place("LINK", 7 + target)
                 | reg.place("BIT_A", 9) | reg.place("BIT_B", 70))
         await env.write(reg.addrs[0], word)
@@ -375,7 +375,7 @@ async def inject_for_units(dut):
         await env.cycles(1)
         assert await env.read(reg.addrs[0]) == word & ~reg.fields["TARGET"][1]
         assert member(int(dut.csr_inject.value), INJECT, "target") == 0
-    for target in (5, 6, 7):
+    for target in (6, 7):
         await env.write(reg.addrs[0], reg.place("TARGET", target) | reg.place("LINK", 3))
         assert await env.read(reg.addrs[0]) == reg.place("LINK", 3)
 
