@@ -1,21 +1,23 @@
 module gt_ttx
   import gt_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      bxa_capture,
-    input  gt_prim_t                                  tpg_ttx_prim,
-    input  logic                                      tpg_ttx_valid,
-    input  gt_sums_t                                  tet_ttx_sums,
-    input  logic                                      tet_ttx_valid,
-    output logic     [NUM_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
-    output logic     [NUM_LANES-1:0]                  ttx_lane_valid
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               bxa_capture,
+    input  gt_prim_t                                           tpg_ttx_prim,
+    input  logic                                               tpg_ttx_valid,
+    input  gt_sums_t                                           tet_ttx_sums,
+    input  logic                                               tet_ttx_valid,
+    input  gt_candidates_t                                     clu_ttx_cand,
+    input  logic                                               clu_ttx_valid,
+    output logic           [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
+    output logic           [   NUM_LANES-1:0]                  ttx_lane_valid
 );
 
-  // The frame is taken from the newest primitives and sums in the snapshot
-  // cycle, so both must arrive between capture + 18 and capture + 25. The
-  // next snapshot lands before word 7 leaves, so the error bits of word 7
-  // are held from the first word on.
+  // The frame is taken from the newest primitives, sums and candidates in
+  // the snapshot cycle, so all three must arrive between capture + 18 and
+  // capture + 25. The next snapshot lands before word 7 leaves, so the
+  // error bits of word 7 are held from the first word on.
   localparam int unsigned SnapshotDelay = CAPTURE_TO_OUTPUT - 3;
   localparam int unsigned StartDelay = CAPTURE_TO_OUTPUT - 1;
   localparam int unsigned WordW = $clog2(LANE_WORDS);
@@ -24,6 +26,10 @@ module gt_ttx
   localparam int unsigned TowersPerLane = NUM_TOWERS / NUM_LANES;
   localparam logic [WordW-1:0] LastWord = WordW'(LANE_WORDS - 1);
   localparam logic [CRC16_W-1:0] CrcInit = 16'hFFFF;
+  localparam int unsigned CandPerWord = LINK_WORD_W / CAND_W;
+  localparam int unsigned CandHeaderPadW = LINK_WORD_W - 1 - BUNCH_W - CAND_COUNT_W;
+  localparam int unsigned CandWords = MAX_CANDIDATES / CandPerWord;
+  localparam int unsigned CandPairW = $clog2(CandWords);
 
   typedef enum logic [WordW-1:0] {
     WORD_CET0  = 3'd0,
@@ -36,33 +42,37 @@ module gt_ttx
     WORD_CRC   = 3'd7
   } word_e;
 
-  logic     [StartDelay-1:0]                  capture_delay_q;
-  logic                                       snapshot;
-  logic                                       start;
+  logic           [  StartDelay-1:0]                  capture_delay_q;
+  logic                                               snapshot;
+  logic                                               start;
 
-  gt_prim_t                                   prim_latest_q;
-  gt_sums_t                                   sums_latest_q;
+  gt_prim_t                                           prim_latest_q;
+  gt_sums_t                                           sums_latest_q;
+  gt_candidates_t                                     cand_latest_q;
   // verilator lint_off UNUSEDSIGNAL
   // the crossing count and the tag of the sums are not sent
-  gt_prim_t                                   prim_frame_q;
-  gt_sums_t                                   sums_frame_q;
+  gt_prim_t                                           prim_frame_q;
+  gt_sums_t                                           sums_frame_q;
+  gt_candidates_t                                     cand_frame_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                                       frame_active_q;
-  logic     [     WordW-1:0]                  word_q;
-  logic     [     WordW-1:0]                  word_sel;
-  logic                                       word_send;
+  logic                                               frame_active_q;
+  logic           [       WordW-1:0]                  word_q;
+  logic           [       WordW-1:0]                  word_sel;
+  logic                                               word_send;
 
-  logic     [ NUM_LANES-1:0][LINK_WORD_W-1:0] lane_word;
-  logic     [ NUM_LANES-1:0][    CRC16_W-1:0] lane_crc_in;
-  logic     [ NUM_LANES-1:0][    CRC16_W-1:0] lane_crc_word;
-  logic     [ NUM_LANES-1:0][    CRC16_W-1:0] lane_crc_final;
-  logic     [ NUM_LANES-1:0][    CRC16_W-1:0] lane_crc_q;
-  logic     [ NUM_LANES-1:0][      HalfW-1:0] lane_error_half;
-  logic     [NUM_TOWERS-1:0]                  error_hold_q;
+  logic           [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] lane_word;
+  logic           [NUM_TT_LANES-1:0][    CRC16_W-1:0] lane_crc_in;
+  logic           [NUM_TT_LANES-1:0][    CRC16_W-1:0] lane_crc_word;
+  logic           [NUM_TT_LANES-1:0][    CRC16_W-1:0] lane_crc_final;
+  logic           [NUM_TT_LANES-1:0][    CRC16_W-1:0] lane_crc_q;
+  logic           [NUM_TT_LANES-1:0][      HalfW-1:0] lane_error_half;
+  logic           [  NUM_TOWERS-1:0]                  error_hold_q;
+  logic           [ LINK_WORD_W-1:0]                  cand_word;
+  logic           [   CandPairW-1:0]                  cand_pair;
 
-  logic     [ NUM_LANES-1:0][LINK_WORD_W-1:0] lane_data_q;
-  logic                                       lane_valid_q;
+  logic           [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] lane_data_q;
+  logic                                               lane_valid_q;
 
   // capture delay
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,11 +99,18 @@ module gt_ttx
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (clu_ttx_valid) begin
+      cand_latest_q <= clu_ttx_cand;
+    end
+  end
+
   // frame snapshot
   always_ff @(posedge clk) begin
     if (snapshot) begin
       prim_frame_q <= prim_latest_q;
       sums_frame_q <= sums_latest_q;
+      cand_frame_q <= cand_latest_q;
     end
   end
 
@@ -117,11 +134,30 @@ module gt_ttx
     end
   end
 
+  // candidate lane: header, four words of two candidates, crc
+  assign cand_pair = CandPairW'(word_sel - 1'b1);
+
+  always_comb begin
+    cand_word = '0;
+    if (word_sel == WordW'(WORD_CET0)) begin
+      cand_word = {
+        cand_frame_q.tag.bc0_tag, cand_frame_q.tag.bunch, CandHeaderPadW'(0), cand_frame_q.count
+      };
+    end else if (word_sel <= WordW'(CandWords)) begin
+      for (int unsigned j = 0; j < CandPerWord; j++) begin
+        cand_word[j*CAND_W+:CAND_W] = cand_frame_q.cand[CandPerWord*cand_pair+j];
+      end
+    end else if (word_sel == LastWord) begin
+      cand_word = {HalfW'(0), lane_crc_final[CAND_LANE]};
+    end
+  end
+
   // lane words
   always_comb begin
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       lane_error_half[lane] = error_hold_q[lane*HalfW+:HalfW];
     end
+    lane_error_half[CAND_LANE] = '0;
 
     lane_word = '0;
     case (word_e'(word_sel))
@@ -157,12 +193,14 @@ module gt_ttx
         end
       end
     endcase
+
+    lane_word[CAND_LANE] = cand_word;
   end
 
   // lane crc, words 0 to 6 then the error half of word 7
-  assign lane_crc_in = start ? {NUM_LANES{CrcInit}} : lane_crc_q;
+  assign lane_crc_in = start ? {NUM_TT_LANES{CrcInit}} : lane_crc_q;
 
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_crc
+  for (genvar lane = 0; lane < NUM_TT_LANES; lane++) begin : g_lane_crc
     gt_crc16_w32 u_crc_word (
         .crc_in (lane_crc_in[lane]),
         .data   (lane_word[lane]),
@@ -178,7 +216,7 @@ module gt_ttx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_crc_q <= {NUM_LANES{CrcInit}};
+      lane_crc_q <= {NUM_TT_LANES{CrcInit}};
     end else if (word_send) begin
       lane_crc_q <= lane_crc_word;
     end

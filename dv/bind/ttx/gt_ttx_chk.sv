@@ -3,16 +3,18 @@ module gt_ttx_chk
 // verilator lint_off UNUSEDSIGNAL
 // a checker reads only the fields that it checks
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      bxa_capture,
-    input logic                                      tpg_ttx_valid,
-    input logic                                      tet_ttx_valid,
-    input logic     [NUM_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
-    input logic     [NUM_LANES-1:0]                  ttx_lane_valid,
-    input logic                                      snapshot,
-    input gt_prim_t                                  prim_latest_q,
-    input gt_sums_t                                  sums_latest_q
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               bxa_capture,
+    input logic                                               tpg_ttx_valid,
+    input logic                                               tet_ttx_valid,
+    input logic                                               clu_ttx_valid,
+    input logic           [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
+    input logic           [   NUM_LANES-1:0]                  ttx_lane_valid,
+    input logic                                               snapshot,
+    input gt_prim_t                                           prim_latest_q,
+    input gt_sums_t                                           sums_latest_q,
+    input gt_candidates_t                                     cand_latest_q
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -33,7 +35,7 @@ module gt_ttx_chk
 
   valid_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
-      {bxa_capture, tpg_ttx_valid, tet_ttx_valid, ttx_lane_valid}
+      {bxa_capture, tpg_ttx_valid, tet_ttx_valid, clu_ttx_valid, ttx_lane_valid}
   ));
 
   lanes_together_a :
@@ -78,15 +80,18 @@ module gt_ttx_chk
   // and arrived in time.
   int unsigned prim_count_q;
   int unsigned sums_count_q;
+  int unsigned cand_count_q;
   int unsigned snapshot_count_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prim_count_q     <= 0;
       sums_count_q     <= 0;
+      cand_count_q     <= 0;
       snapshot_count_q <= 0;
     end else begin
       prim_count_q     <= prim_count_q + int'(tpg_ttx_valid);
       sums_count_q     <= sums_count_q + int'(tet_ttx_valid);
+      cand_count_q     <= cand_count_q + int'(clu_ttx_valid);
       snapshot_count_q <= snapshot_count_q + int'(snapshot);
     end
   end
@@ -113,6 +118,34 @@ module gt_ttx_chk
         "frame %0d takes sums number %0d", $sampled(snapshot_count_q) + 1, $sampled(sums_count_q)
     );
 
+  cand_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> cand_count_q == snapshot_count_q + 1)
+  else
+    $error(
+        "frame %0d takes candidates number %0d",
+        $sampled(
+            snapshot_count_q
+        ) + 1,
+        $sampled(
+            cand_count_q
+        )
+    );
+
+  cand_same_crossing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> cand_latest_q.tag == prim_latest_q.tag)
+  else
+    $error(
+        "primitives of crossing %0d with candidates of crossing %0d",
+        $sampled(
+            prim_latest_q.tag.xing
+        ),
+        $sampled(
+            cand_latest_q.tag.xing
+        )
+    );
+
   same_crossing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       snapshot |-> prim_latest_q.tag == sums_latest_q.tag)
@@ -137,30 +170,66 @@ module gt_ttx_chk
   else $error("regular captures of crossings that are not consecutive");
 
   // lane crc recomputed from the words sent
-  logic [NUM_LANES-1:0][CRC16_W-1:0] crc_q;
+  logic [NUM_TT_LANES-1:0][CRC16_W-1:0] crc_q;
   int unsigned word_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_q <= 0;
-      crc_q  <= {NUM_LANES{16'hFFFF}};
+      crc_q  <= {NUM_TT_LANES{16'hFFFF}};
     end else if (ttx_lane_valid[0]) begin
       word_q <= (word_q == FrameWords - 1) ? 0 : word_q + 1;
-      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      for (int unsigned lane = 0; lane < NUM_TT_LANES; lane++) begin
         crc_q[lane] <= (word_q == FrameWords - 1) ? 16'hFFFF :
             crc16_bits(crc_q[lane], ttx_lane_data[lane], LINK_WORD_W);
       end
     end
   end
 
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < NUM_TT_LANES; lane++) begin : g_lane
     crc_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ttx_lane_valid[lane] && word_q == FrameWords - 1 |->
+        ttx_lane_valid[0] && word_q == FrameWords - 1 |->
         ttx_lane_data[lane][HalfW-1:0] == crc16_bits(
         crc_q[lane], LINK_WORD_W'(ttx_lane_data[lane][LINK_WORD_W-1:HalfW]), HalfW
     ))
     else $error("lane %0d crc wrong", lane);
   end
+
+  // candidate lane: fixed zero fields, a count of at most eight, and the
+  // bunch and BC0 tag of lane 0's word 5
+  localparam int unsigned TagW = 1 + BUNCH_W;
+  localparam int unsigned HeaderPadW = LINK_WORD_W - TagW - CAND_COUNT_W;
+  localparam int unsigned CandWords = MAX_CANDIDATES * CAND_W / LINK_WORD_W;
+  localparam int unsigned TagWord = 5;
+
+  logic [TagW-1:0] cand_tag_q;
+  always_ff @(posedge clk) begin
+    if (ttx_lane_valid[0] && word_q == 0) begin
+      cand_tag_q <= ttx_lane_data[CAND_LANE][LINK_WORD_W-1-:TagW];
+    end
+  end
+
+  cand_header_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ttx_lane_valid[0] && word_q == 0 |->
+      ttx_lane_data[CAND_LANE][CAND_COUNT_W+:HeaderPadW] == '0 &&
+      ttx_lane_data[CAND_LANE][CAND_COUNT_W-1:0] <= CAND_COUNT_W'(MAX_CANDIDATES))
+  else $error("candidate header 0x%08x", $sampled(ttx_lane_data[CAND_LANE]));
+
+  cand_zero_words_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ttx_lane_valid[0] && word_q > CandWords && word_q < FrameWords - 1 |->
+      ttx_lane_data[CAND_LANE] == '0)
+  else $error("candidate word %0d not zero", $sampled(word_q));
+
+  cand_crc_half_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ttx_lane_valid[0] && word_q == FrameWords - 1 |->
+      ttx_lane_data[CAND_LANE][LINK_WORD_W-1:HalfW] == '0);
+
+  cand_tag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ttx_lane_valid[0] && word_q == TagWord |->
+      ttx_lane_data[0][LINK_WORD_W-1-:TagW] == cand_tag_q)
+  else $error("candidate lane and lane 0 name different crossings");
 
 endmodule
 
@@ -170,9 +239,11 @@ bind gt_ttx gt_ttx_chk u_gt_ttx_chk (
     .bxa_capture   (bxa_capture),
     .tpg_ttx_valid (tpg_ttx_valid),
     .tet_ttx_valid (tet_ttx_valid),
+    .clu_ttx_valid (clu_ttx_valid),
     .ttx_lane_data (ttx_lane_data),
     .ttx_lane_valid(ttx_lane_valid),
     .snapshot      (snapshot),
     .prim_latest_q (prim_latest_q),
-    .sums_latest_q (sums_latest_q)
+    .sums_latest_q (sums_latest_q),
+    .cand_latest_q (cand_latest_q)
 );

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 TOWERS = 32
 # from the capture inside the block, a cycle behind the capture phase at the ports
 CAPTURE_TO_OUTPUT = 29
-# arrival window of primitives and sums after the capture
+# arrival window of primitives, sums and candidates after the capture
 EARLIEST, LATEST = 18, 25
 
 
@@ -30,12 +30,14 @@ def crc16(words_and_widths):
 
 
 def random_crossing(rng, xing, bunch):
+    count = rng.randint(0, 8)
     return dict(bc0=int(bunch == 0), bunch=bunch, xing=xing,
                 error=rng.getrandbits(32), fine_grain=rng.getrandbits(32),
                 cet=[rng.getrandbits(8) for _ in range(TOWERS)],
                 quadrant=[rng.getrandbits(19) for _ in range(4)], total=rng.getrandbits(21),
                 above_min=rng.getrandbits(1), above_max=rng.getrandbits(1),
-                in_window=rng.getrandbits(1))
+                in_window=rng.getrandbits(1), count=count,
+                cand=[rng.getrandbits(16) if k < count else 0 for k in range(8)])
 
 
 def tag_fields(c):
@@ -51,6 +53,10 @@ def sums_word(c):
     return pack(tag_fields(c) + [(q, 19) for q in reversed(c["quadrant"])]
                 + [(c["total"], 21), (c["above_min"], 1), (c["above_max"], 1),
                    (c["in_window"], 1)])
+
+
+def cand_word(c):
+    return pack(tag_fields(c) + [(c["count"], 4)] + [(v, 16) for v in reversed(c["cand"])])
 
 
 def expected_frame(c):
@@ -70,6 +76,10 @@ def expected_frame(c):
         crc = crc16([(w, 32) for w in words] + [(error_half, 16)])
         words.append((error_half << 16) | crc)
         lanes.append(words)
+    words = [pack([(c["bc0"], 1), (c["bunch"], 12), (0, 15), (c["count"], 4)])]
+    words += [(c["cand"][2 * w + 1] << 16) | c["cand"][2 * w] for w in range(4)] + [0, 0]
+    words.append(crc16([(w, 32) for w in words] + [(0, 16)]))
+    lanes.append(words)
     return list(zip(*lanes))
 
 
@@ -80,6 +90,8 @@ async def reset(dut):
     dut.tet_ttx_valid.value = 0
     dut.tpg_ttx_prim.value = 0
     dut.tet_ttx_sums.value = 0
+    dut.clu_ttx_valid.value = 0
+    dut.clu_ttx_cand.value = 0
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
@@ -101,6 +113,7 @@ async def run_frames(dut, rng, captures, spacing):
         schedule.setdefault(capture, {})["capture"] = 1
         schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["prim"] = prim_word(c)
         schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["sums"] = sums_word(c)
+        schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["cand"] = cand_word(c)
         for word, pair in enumerate(expected_frame(c)):
             expected[capture + CAPTURE_TO_OUTPUT + word] = pair
 
@@ -113,10 +126,10 @@ async def run_frames(dut, rng, captures, spacing):
         if cycle in expected:
             assert valid == 3, f"cycle {cycle}: valid {valid}, a frame word is due"
             data = int(dut.ttx_lane_data.value)
-            got = (data & 0xFFFFFFFF, data >> 32)
+            got = tuple((data >> (32 * lane)) & 0xFFFFFFFF for lane in range(3))
             want = expected.pop(cycle)
-            assert got == want, f"cycle {cycle}: lanes {got[0]:08x} {got[1]:08x}, " \
-                f"want {want[0]:08x} {want[1]:08x}"
+            assert got == want, f"cycle {cycle}: lanes {got[0]:08x} {got[1]:08x} {got[2]:08x}, " \
+                f"want {want[0]:08x} {want[1]:08x} {want[2]:08x}"
             words += 1
         else:
             assert valid == 0, f"cycle {cycle}: valid outside a frame"
@@ -125,8 +138,10 @@ async def run_frames(dut, rng, captures, spacing):
         dut.bxa_capture.value = events.get("capture", 0)
         dut.tpg_ttx_valid.value = int("prim" in events)
         dut.tet_ttx_valid.value = int("sums" in events)
+        dut.clu_ttx_valid.value = int("cand" in events)
         dut.tpg_ttx_prim.value = events.get("prim", rng.getrandbits(349))
         dut.tet_ttx_sums.value = events.get("sums", rng.getrandbits(129))
+        dut.clu_ttx_cand.value = events.get("cand", rng.getrandbits(161))
     assert not expected
     return words
 
