@@ -210,15 +210,17 @@ module gt_l1b_events
   end
 
   // A record whose crossing was never read (the crossing was cut short) is
-  // committed with both parts stale rather than waiting forever.
+  // committed with every part stale rather than waiting forever.
   always_comb begin
     commit_lookup = lbuf_events_lookup;
     if (!pending_match) begin
       commit_lookup = '0;
       commit_lookup.prim_status.stale = 1'b1;
       commit_lookup.flag_status.stale = 1'b1;
+      commit_lookup.cand_status.stale = 1'b1;
       commit_lookup.record.prim_bad = 1'b1;
       commit_lookup.record.flag_bad = 1'b1;
+      commit_lookup.record.cand_bad = 1'b1;
       commit_lookup.record.flag = {NUM_TOWERS{FLAG_FORCED}};
     end
   end
@@ -315,10 +317,10 @@ module gt_l1b_events
 
   // Counter pulses owed, one paid per cycle. The count saturates, which only
   // an L1A in every cycle with errors in every word could reach.
-  function automatic owed_t owed_next(owed_t owed, logic [WORD_COUNT_W-1:0] first,
-                                      logic [WORD_COUNT_W-1:0] second);
+  function automatic owed_t owed_next(owed_t owed, logic [WORD_COUNT_W-1:0] prim,
+                                      logic [WORD_COUNT_W-1:0] flag, logic [WORD_COUNT_W-1:0] cand);
     logic [OwedW+1:0] sum;
-    sum = (OwedW + 2)'(owed) + (OwedW + 2)'(first) + (OwedW + 2)'(second)
+    sum = (OwedW + 2)'(owed) + (OwedW + 2)'(prim) + (OwedW + 2)'(flag) + (OwedW + 2)'(cand)
         - (OwedW + 2)'(owed != '0);
     return sum > (OwedW + 2)'({OwedW{1'b1}}) ? {OwedW{1'b1}} : OwedW'(sum);
   endfunction
@@ -333,21 +335,24 @@ module gt_l1b_events
         single_owed_q <= owed_next(
             single_owed_q,
             commit ? commit_lookup.prim_status.corrected_words : '0,
-            commit ? commit_lookup.flag_status.corrected_words : '0
+            commit ? commit_lookup.flag_status.corrected_words : '0,
+            commit ? commit_lookup.cand_status.corrected_words : '0
         );
       end
       if (commit || (double_owed_q != '0)) begin
         double_owed_q <= owed_next(
             double_owed_q,
             WORD_COUNT_W'(commit && commit_lookup.prim_status.double_error),
-            WORD_COUNT_W'(commit && commit_lookup.flag_status.double_error)
+            WORD_COUNT_W'(commit && commit_lookup.flag_status.double_error),
+            WORD_COUNT_W'(commit && commit_lookup.cand_status.double_error)
         );
       end
       if (commit || (stale_owed_q != '0)) begin
         stale_owed_q <= owed_next(
             stale_owed_q,
             WORD_COUNT_W'(commit && commit_lookup.prim_status.stale),
-            WORD_COUNT_W'(commit && commit_lookup.flag_status.stale)
+            WORD_COUNT_W'(commit && commit_lookup.flag_status.stale),
+            WORD_COUNT_W'(commit && commit_lookup.cand_status.stale)
         );
       end
     end

@@ -15,6 +15,8 @@ module gt_l1b_lbuf
     input  logic                            tet_l1b_valid,
     input  gt_srflags_t                     srp_l1b_flags,
     input  logic                            srp_l1b_valid,
+    input  gt_candidates_t                  clu_l1b_cand,
+    input  logic                            clu_l1b_valid,
     // decoded record of the crossing in progress
     output gt_l1b_lookup_t                  lbuf_events_lookup,
     output logic                            lbuf_events_lookup_valid,
@@ -43,6 +45,14 @@ module gt_l1b_lbuf
   gt_l1b_flag_part_t                        flag_words;
   logic                                     flag_inject;
 
+  // candidate part staging
+  code_word_t          [    CAND_WORDS-1:0] cand_code;
+  code_word_t          [    CAND_WORDS-1:0] cand_code_q;
+  logic                                     cand_have_q;
+  logic                [    LB_INDEX_W-1:0] cand_index_q;
+  gt_l1b_cand_part_t                        cand_words;
+  logic                                     cand_inject;
+
   code_word_t                               inject_mask;
   logic                                     unused_inputs;
 
@@ -52,12 +62,16 @@ module gt_l1b_lbuf
   logic                                     read_now;
   logic                                     prim_write;
   logic                                     flag_write;
+  logic                                     cand_write;
   logic                [      LB_DEPTH-1:0] prim_row_valid_q;
   logic                [      LB_DEPTH-1:0] flag_row_valid_q;
+  logic                [      LB_DEPTH-1:0] cand_row_valid_q;
   logic                                     prim_valid_set_q;
   logic                                     flag_valid_set_q;
+  logic                                     cand_valid_set_q;
   logic                [    LB_INDEX_W-1:0] prim_valid_index_q;
   logic                [    LB_INDEX_W-1:0] flag_valid_index_q;
+  logic                [    LB_INDEX_W-1:0] cand_valid_index_q;
 
   // decode stage
   logic                                     decode_q;
@@ -65,16 +79,22 @@ module gt_l1b_lbuf
   logic                [        XING_W-1:0] decode_xing_q;
   logic                                     decode_prim_valid_q;
   logic                                     decode_flag_valid_q;
+  logic                                     decode_cand_valid_q;
   logic                [   PRIM_CODE_W-1:0] prim_rdata;
   logic                [   FLAG_CODE_W-1:0] flag_rdata;
+  logic                [   CAND_CODE_W-1:0] cand_rdata;
   logic                [    PRIM_WORDS-1:0] prim_single;
   logic                [    PRIM_WORDS-1:0] prim_double;
   logic                [    FLAG_WORDS-1:0] flag_single;
   logic                [    FLAG_WORDS-1:0] flag_double;
+  logic                [    CAND_WORDS-1:0] cand_single;
+  logic                [    CAND_WORDS-1:0] cand_double;
   gt_l1b_prim_part_t                        prim_part;
   gt_l1b_flag_part_t                        flag_part;
+  gt_l1b_cand_part_t                        cand_part;
   gt_l1b_part_status_t                      prim_status;
   gt_l1b_part_status_t                      flag_status;
+  gt_l1b_part_status_t                      cand_status;
   gt_l1b_lookup_t                           lookup;
 
   assign unused_inputs = ^{
@@ -88,7 +108,10 @@ module gt_l1b_lbuf
     csr_inject.link,
     tpg_l1b_prim.tower_error,
     tet_l1b_sums.tag,
-    flag_part.spare
+    clu_l1b_cand.tag.bc0_tag,
+    clu_l1b_cand.tag.bunch,
+    flag_part.spare,
+    cand_part.spare
   };
 
   // bits flipped by a test injection
@@ -101,6 +124,7 @@ module gt_l1b_lbuf
 
   assign prim_inject = tpg_l1b_valid && (csr_inject.target == INJECT_LB_PRIM);
   assign flag_inject = srp_l1b_valid && (csr_inject.target == INJECT_LB_FLAG);
+  assign cand_inject = clu_l1b_valid && (csr_inject.target == INJECT_LB_CAND);
 
   // primitive words
   always_comb begin
@@ -128,6 +152,13 @@ module gt_l1b_lbuf
     flag_words.tower_error  = srp_l1b_flags.tower_error;
     flag_words.class_code   = srp_l1b_flags.class_code;
     flag_words.flag         = srp_l1b_flags.flag;
+  end
+
+  always_comb begin
+    cand_words       = '0;
+    cand_words.stamp = clu_l1b_cand.tag.xing[XING_W-1:LB_INDEX_W];
+    cand_words.count = clu_l1b_cand.count;
+    cand_words.cand  = clu_l1b_cand.cand;
   end
 
   // encoders
@@ -174,6 +205,23 @@ module gt_l1b_lbuf
     end
   end
 
+  for (genvar word = 0; word < CAND_WORDS; word++) begin : g_cand_enc
+    code_word_t code;
+
+    gt_secded_enc #(
+        .DATA_W(WORD_DATA_W)
+    ) u_enc (
+        .data(cand_words[word*WORD_DATA_W+:WORD_DATA_W]),
+        .code(code)
+    );
+
+    if (word == 0) begin : g_inject
+      assign cand_code[word] = code ^ (cand_inject ? inject_mask : '0);
+    end else begin : g_plain
+      assign cand_code[word] = code;
+    end
+  end
+
   // staging registers
   always_ff @(posedge clk) begin
     if (tpg_l1b_valid) begin
@@ -195,17 +243,27 @@ module gt_l1b_lbuf
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (clu_l1b_valid) begin
+      cand_code_q  <= cand_code;
+      cand_index_q <= clu_l1b_cand.tag.xing[LB_INDEX_W-1:0];
+    end
+  end
+
   // A part waits for the first cycle that is not the read phase, so a
-  // macro never sees a write and a read together.
+  // macro never sees a write and a read together. Each part has its own
+  // column of macros, so the writes of different parts may meet.
   assign read_now   = read_armed_q && (tcd_timing.phase == READ_PHASE);
   assign prim_write = prims_have_q && sums_have_q && !read_now;
   assign flag_write = flag_have_q && !read_now;
+  assign cand_write = cand_have_q && !read_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prims_have_q <= 1'b0;
       sums_have_q  <= 1'b0;
       flag_have_q  <= 1'b0;
+      cand_have_q  <= 1'b0;
     end else begin
       if (tpg_l1b_valid || prim_write) begin
         prims_have_q <= tpg_l1b_valid;
@@ -216,6 +274,9 @@ module gt_l1b_lbuf
       if (srp_l1b_valid || flag_write) begin
         flag_have_q <= srp_l1b_valid;
       end
+      if (clu_l1b_valid || cand_write) begin
+        cand_have_q <= clu_l1b_valid;
+      end
     end
   end
 
@@ -223,7 +284,7 @@ module gt_l1b_lbuf
     if (!rst_n) begin
       lbuf_csr_inject_done <= 1'b0;
     end else begin
-      lbuf_csr_inject_done <= prim_inject || flag_inject;
+      lbuf_csr_inject_done <= prim_inject || flag_inject || cand_inject;
     end
   end
 
@@ -234,9 +295,11 @@ module gt_l1b_lbuf
     if (!rst_n) begin
       prim_valid_set_q <= 1'b0;
       flag_valid_set_q <= 1'b0;
+      cand_valid_set_q <= 1'b0;
     end else begin
       prim_valid_set_q <= prim_write;
       flag_valid_set_q <= flag_write;
+      cand_valid_set_q <= cand_write;
     end
   end
 
@@ -246,6 +309,9 @@ module gt_l1b_lbuf
     end
     if (flag_write) begin
       flag_valid_index_q <= flag_index_q;
+    end
+    if (cand_write) begin
+      cand_valid_index_q <= cand_index_q;
     end
   end
 
@@ -262,6 +328,14 @@ module gt_l1b_lbuf
       flag_row_valid_q <= '0;
     end else if (flag_valid_set_q) begin
       flag_row_valid_q[flag_valid_index_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_row_valid_q <= '0;
+    end else if (cand_valid_set_q) begin
+      cand_row_valid_q[cand_valid_index_q] <= 1'b1;
     end
   end
 
@@ -309,6 +383,20 @@ module gt_l1b_lbuf
       .rdata(flag_rdata)
   );
 
+  gt_ram_sp #(
+      .WIDTH      (CAND_CODE_W),
+      .DEPTH      (LB_DEPTH),
+      .MACRO_DEPTH(LB_MACRO_DEPTH),
+      .MACRO_WIDTH(LB_MACRO_WIDTH)
+  ) u_cand_ram (
+      .clk  (clk),
+      .ce   (read_now || cand_write),
+      .we   (cand_write),
+      .addr (read_now ? read_tag_q[LB_INDEX_W-1:0] : cand_index_q),
+      .wdata(cand_code_q),
+      .rdata(cand_rdata)
+  );
+
   // decode stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,6 +412,7 @@ module gt_l1b_lbuf
       decode_xing_q       <= tcd_timing.xing;
       decode_prim_valid_q <= prim_row_valid_q[read_tag_q[LB_INDEX_W-1:0]];
       decode_flag_valid_q <= flag_row_valid_q[read_tag_q[LB_INDEX_W-1:0]];
+      decode_cand_valid_q <= cand_row_valid_q[read_tag_q[LB_INDEX_W-1:0]];
     end
   end
 
@@ -349,6 +438,17 @@ module gt_l1b_lbuf
     );
   end
 
+  for (genvar word = 0; word < CAND_WORDS; word++) begin : g_cand_dec
+    gt_secded_dec #(
+        .DATA_W(WORD_DATA_W)
+    ) u_dec (
+        .code        (cand_rdata[word*WORD_CODE_W+:WORD_CODE_W]),
+        .data        (cand_part[word*WORD_DATA_W+:WORD_DATA_W]),
+        .single_error(cand_single[word]),
+        .double_error(cand_double[word])
+    );
+  end
+
   // A row never written holds no meaningful check bits, so its ecc result is
   // ignored and it counts as stale only. Corrections are reported only for a
   // part that is good.
@@ -370,6 +470,15 @@ module gt_l1b_lbuf
     if (!flag_status.double_error && !flag_status.stale) begin
       flag_status.corrected_words = WORD_COUNT_W'($countones(flag_single));
     end
+
+    cand_status.double_error = decode_cand_valid_q && (|cand_double);
+    cand_status.stale = !decode_cand_valid_q
+        || (!cand_status.double_error
+            && (cand_part.stamp != decode_stamp_q));
+    cand_status.corrected_words = '0;
+    if (!cand_status.double_error && !cand_status.stale) begin
+      cand_status.corrected_words = WORD_COUNT_W'($countones(cand_single));
+    end
   end
 
   // record with bad parts replaced
@@ -378,10 +487,13 @@ module gt_l1b_lbuf
     lookup.xing               = decode_xing_q;
     lookup.prim_status        = prim_status;
     lookup.flag_status        = flag_status;
+    lookup.cand_status        = cand_status;
     lookup.record.prim_single = prim_status.corrected_words != '0;
     lookup.record.prim_bad    = prim_status.double_error || prim_status.stale;
     lookup.record.flag_single = flag_status.corrected_words != '0;
     lookup.record.flag_bad    = flag_status.double_error || flag_status.stale;
+    lookup.record.cand_single = cand_status.corrected_words != '0;
+    lookup.record.cand_bad    = cand_status.double_error || cand_status.stale;
 
     if (!lookup.record.prim_bad) begin
       lookup.record.cet        = prim_part.prims.cet;
@@ -402,6 +514,11 @@ module gt_l1b_lbuf
       lookup.record.class_code   = flag_part.class_code;
       lookup.record.tower_error  = flag_part.tower_error;
       lookup.record.halo_missing = flag_part.halo_missing;
+    end
+
+    if (!lookup.record.cand_bad) begin
+      lookup.record.cand_count = cand_part.count;
+      lookup.record.cand       = cand_part.cand;
     end
   end
 

@@ -9,11 +9,14 @@ package gt_l1b_pkg;
   localparam int unsigned PRIM_TPG_WORDS = 5;
   localparam int unsigned PRIM_TET_WORDS = PRIM_WORDS - PRIM_TPG_WORDS;
   localparam int unsigned FLAG_WORDS = 3;
+  localparam int unsigned CAND_WORDS = 3;
   localparam int unsigned PRIM_CODE_W = PRIM_WORDS * WORD_CODE_W;
   localparam int unsigned FLAG_CODE_W = FLAG_WORDS * WORD_CODE_W;
+  localparam int unsigned CAND_CODE_W = CAND_WORDS * WORD_CODE_W;
   localparam int unsigned INJECT_BIT_W = 7;
 
-  // buffer macros, 4 deep by 2 wide for the primitive part and 4 deep for the flags
+  // buffer macros, 4 deep by 2 wide for the primitive part, 4 deep for the
+  // flags and 4 deep for the candidates
   localparam int unsigned LB_MACRO_DEPTH = 256;
   localparam int unsigned LB_MACRO_WIDTH = 256;
 
@@ -25,7 +28,7 @@ package gt_l1b_pkg;
   // would close it before it opens.
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_MIN = TIMEOUT_W'(2);
 
-  // L1A FIFO records, three 64 x 256 macros
+  // L1A FIFO records, four 64 x 256 macros
   localparam int unsigned FIFO_MACRO_DEPTH = 64;
   localparam int unsigned FIFO_MACRO_WIDTH = 256;
   localparam int unsigned PENDING_DEPTH = 4;
@@ -70,6 +73,14 @@ package gt_l1b_pkg;
     logic [NUM_TOWERS-1:0][1:0] flag;
   } gt_l1b_flag_part_t;
 
+  // candidate part, word 0 holds candidates 0 to 3 for the injection target
+  typedef struct packed {
+    logic [53:0]                        spare;
+    logic [LB_STAMP_W-1:0]              stamp;
+    logic [CAND_COUNT_W-1:0]            count;
+    gt_candidate_t [MAX_CANDIDATES-1:0] cand;
+  } gt_l1b_cand_part_t;
+
   localparam int unsigned WORD_COUNT_W = 3;
 
   // how a part read back
@@ -84,6 +95,7 @@ package gt_l1b_pkg;
     logic [XING_W-1:0]   xing;
     gt_l1b_part_status_t prim_status;
     gt_l1b_part_status_t flag_status;
+    gt_l1b_part_status_t cand_status;
     gt_trigger_record_t  record;
   } gt_l1b_lookup_t;
 

@@ -16,9 +16,11 @@ module gt_l1b_cov
 
   gt_l1b_part_status_t prim;
   gt_l1b_part_status_t flag;
+  gt_l1b_part_status_t cand;
 
   assign prim = lbuf_events_lookup.prim_status;
   assign flag = lbuf_events_lookup.flag_status;
+  assign cand = lbuf_events_lookup.cand_status;
 
   // latency-buffer reads
   c_lbuf_prim_single :
@@ -33,6 +35,12 @@ module gt_l1b_cov
   cover property (lbuf_events_lookup_valid && flag.double_error);
   c_lbuf_flag_stale :
   cover property (lbuf_events_lookup_valid && flag.stale);
+  c_lbuf_cand_single :
+  cover property (lbuf_events_lookup_valid && cand.corrected_words != '0 && !cand.double_error);
+  c_lbuf_cand_double :
+  cover property (lbuf_events_lookup_valid && cand.double_error);
+  c_lbuf_cand_stale :
+  cover property (lbuf_events_lookup_valid && cand.stale);
 
 endmodule
 

@@ -103,6 +103,13 @@ module gt_l1b_events_chk
   )))
   else $error("descriptor changed before its pop");
 
+  // a bad candidate part reaches the fragment as count 0 and zero positions
+  desc_cand_bad_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc.record.cand_bad |-> desc.record.cand_count == '0
+      && desc.record.cand == '0)
+  else $error("bad candidate part with candidates in its descriptor");
+
   desc_mark_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && desc.renumbered && !desc_pop |=> desc.renumbered)

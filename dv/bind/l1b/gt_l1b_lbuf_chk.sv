@@ -2,20 +2,28 @@ module gt_l1b_lbuf_chk
   import gt_pkg::*;
   import gt_l1b_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic [PHASE_W-1:0] phase,
-    input logic               read_now,
-    input logic               prim_write,
-    input logic               flag_write,
-    input logic               prims_have,
-    input logic               sums_have,
-    input logic               flag_have,
-    input logic               tpg_valid,
-    input logic [ XING_W-1:0] tpg_xing,
-    input logic               tet_valid,
-    input logic [ XING_W-1:0] tet_xing,
-    input logic               srp_valid
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [   PHASE_W-1:0] phase,
+    input logic                  read_now,
+    input logic                  prim_write,
+    input logic                  flag_write,
+    input logic                  cand_write,
+    input logic                  prims_have,
+    input logic                  sums_have,
+    input logic                  flag_have,
+    input logic                  cand_have,
+    input logic                  tpg_valid,
+    input logic [    XING_W-1:0] tpg_xing,
+    input logic                  tet_valid,
+    input logic [    XING_W-1:0] tet_xing,
+    input logic                  srp_valid,
+    input logic [    XING_W-1:0] srp_xing,
+    input logic                  clu_valid,
+    input logic [    XING_W-1:0] clu_xing,
+    input logic [    XING_W-1:0] read_tag,
+    input logic [LB_INDEX_W-1:0] flag_index,
+    input logic [LB_INDEX_W-1:0] cand_index
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -39,12 +47,17 @@ module gt_l1b_lbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !(read_now && flag_write))
   else $error("flag-part macros asked for a read and a write in one cycle");
 
+  cand_macro_one_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !(read_now && cand_write))
+  else $error("candidate-part macros asked for a read and a write in one cycle");
+
   read_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n) read_now |-> phase == READ_PHASE)
   else $error("latency-buffer read outside its phase");
 
   write_phase_a :
-  assert property (@(posedge clk) disable iff (!rst_n) prim_write || flag_write |-> !read_now)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prim_write || flag_write || cand_write |-> !read_now)
   else $error("latency-buffer write in the read phase");
 
   // a staged part is written before the next one of its kind arrives
@@ -60,9 +73,51 @@ module gt_l1b_lbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) srp_valid |-> !flag_have || flag_write)
   else $error("flag part overwritten before its write");
 
+  cand_not_overwritten_a :
+  assert property (@(posedge clk) disable iff (!rst_n) clu_valid |-> !cand_have || cand_write)
+  else $error("candidate part overwritten before its write");
+
   prim_sums_same_xing_a :
   assert property (@(posedge clk) disable iff (!rst_n) prim_write |-> tpg_xing_q == tet_xing_q)
   else $error("primitives and sums of different crossings in one row");
+
+  // The flag part is the last part of a crossing that the smallest legal
+  // latency waits for, so a read that finds a crossing's flag part written
+  // in its row must find its candidate part written in its row too.
+  logic [XING_W-1:0] srp_xing_q;
+  logic [XING_W-1:0] clu_xing_q;
+  logic [XING_W-1:0] flag_row_xing_q[LB_DEPTH];
+  logic [XING_W-1:0] cand_row_xing_q[LB_DEPTH];
+  logic [LB_DEPTH-1:0] flag_row_written_q;
+  logic [LB_DEPTH-1:0] cand_row_written_q;
+  logic [LB_INDEX_W-1:0] read_row;
+  logic flag_readable;
+  logic cand_readable;
+
+  always_ff @(posedge clk) begin
+    if (srp_valid) srp_xing_q <= srp_xing;
+    if (clu_valid) clu_xing_q <= clu_xing;
+    if (flag_write) flag_row_xing_q[flag_index] <= srp_xing_q;
+    if (cand_write) cand_row_xing_q[cand_index] <= clu_xing_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_row_written_q <= '0;
+      cand_row_written_q <= '0;
+    end else begin
+      if (flag_write) flag_row_written_q[flag_index] <= 1'b1;
+      if (cand_write) cand_row_written_q[cand_index] <= 1'b1;
+    end
+  end
+
+  assign read_row = read_tag[LB_INDEX_W-1:0];
+  assign flag_readable = flag_row_written_q[read_row] && flag_row_xing_q[read_row] == read_tag;
+  assign cand_readable = cand_row_written_q[read_row] && cand_row_xing_q[read_row] == read_tag;
+
+  cand_before_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_now && flag_readable |-> cand_readable)
+  else $error("crossing %0d read with its flag part written and its candidate part not", read_tag);
 
 endmodule
 
@@ -73,12 +128,20 @@ bind gt_l1b_lbuf gt_l1b_lbuf_chk u_gt_l1b_lbuf_chk (
     .read_now  (read_now),
     .prim_write(prim_write),
     .flag_write(flag_write),
+    .cand_write(cand_write),
     .prims_have(prims_have_q),
     .sums_have (sums_have_q),
     .flag_have (flag_have_q),
+    .cand_have (cand_have_q),
     .tpg_valid (tpg_l1b_valid),
     .tpg_xing  (tpg_l1b_prim.tag.xing),
     .tet_valid (tet_l1b_valid),
     .tet_xing  (tet_l1b_sums.tag.xing),
-    .srp_valid (srp_l1b_valid)
+    .srp_valid (srp_l1b_valid),
+    .srp_xing  (srp_l1b_flags.tag.xing),
+    .clu_valid (clu_l1b_valid),
+    .clu_xing  (clu_l1b_cand.tag.xing),
+    .read_tag  (read_tag_q),
+    .flag_index(flag_index_q),
+    .cand_index(cand_index_q)
 );

@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from structs import (
-    BCAST, BUSY, DESC, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
+    BCAST, BUSY, CANDS, DESC, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
     READOUT_CFG, READY, RECORD, SRFLAGS, SUMS, TIMING, TOWERS, WARNING, array_pack,
 )
 
@@ -19,6 +19,8 @@ EVENT_MASK = (1 << 24) - 1
 # trigger-path results of crossing X arrive in crossing X + 3, the flags in X + 5
 PRIM_DELAY, PRIM_PHASE = 3, 5
 FLAG_DELAY, FLAG_PHASE = 5, 3
+# the candidates come 1 to 7 cycles after the primitives, before those of the next crossing
+CAND_LAG_MAX = 7
 
 
 class Bench:
@@ -42,6 +44,7 @@ class Bench:
         self.records = {}
         self.prim_rows = {}
         self.flag_rows = {}
+        self.cand_rows = {}
         self.lookups = {}
         self.accepted = {}
         self.inject = None
@@ -80,11 +83,12 @@ class Bench:
             latency=self.latency, zs_mode=self.zs[0], zs_normal=self.zs[1],
             zs_minimal=self.zs[2], timeout=self.timeout_field)
         dut.csr_inject.value = 0
-        for name in ("tpg_l1b", "tet_l1b", "srp_l1b"):
+        for name in ("tpg_l1b", "tet_l1b", "srp_l1b", "clu_l1b"):
             getattr(dut, name + "_valid").value = 0
         dut.tpg_l1b_prim.value = 0
         dut.tet_l1b_sums.value = 0
         dut.srp_l1b_flags.value = 0
+        dut.clu_l1b_cand.value = 0
         dut.evb_l1b_release.value = 0
         dut.evb_l1b_desc_pop.value = 0
         for _ in range(3):
@@ -109,6 +113,10 @@ class Bench:
                 class_code=[rng.randrange(3) for _ in range(TOWERS)],
                 tower_error=rng.getrandbits(32), halo_missing=rng.getrandbits(8),
             )
+            count = rng.randint(0, 8)
+            cands = [rng.getrandbits(16) for _ in range(count)] + [0] * (8 - count)
+            self.records[xing].update(cand_count=count, cand=cands,
+                                      cand_lag=rng.randint(1, CAND_LAG_MAX))
         return self.records[xing]
 
     def inject_kind(self, target):
@@ -125,6 +133,7 @@ class Bench:
         dut.tpg_l1b_valid.value = 0
         dut.tet_l1b_valid.value = 0
         dut.srp_l1b_valid.value = 0
+        dut.clu_l1b_valid.value = 0
         prim_x = self.xing - PRIM_DELAY
         if prim_x >= 0 and prim_x not in self.skip:
             rec = self.record_of(prim_x)
@@ -141,6 +150,18 @@ class Bench:
                     above_min=rec["window"] & 1, above_max=(rec["window"] >> 1) & 1,
                     in_window=rec["window"] >> 2)
                 dut.tet_l1b_valid.value = 1
+        # a crossing runs from phase 1 to phase 0, and a lag past its end lands in the next one
+        offset = (self.phase - 1) % 8
+        for late, cand_x in enumerate((self.xing - PRIM_DELAY, self.xing - PRIM_DELAY - 1)):
+            if cand_x < 0 or cand_x in self.skip:
+                continue
+            rec = self.record_of(cand_x)
+            if (PRIM_PHASE - 1) + rec["cand_lag"] == offset + 8 * late:
+                dut.clu_l1b_cand.value = CANDS.pack(
+                    tag_bc0=rec["bc0_tag"], tag_bunch=rec["bunch"], tag_xing=cand_x & 0xFFFF,
+                    count=rec["cand_count"], cand=rec["cand"])
+                dut.clu_l1b_valid.value = 1
+                self.cand_rows[cand_x % 1024] = dict(xing=cand_x, inject=self.inject_kind(5))
         flag_x = self.xing - FLAG_DELAY
         if flag_x >= 0 and flag_x not in self.skip and self.phase == FLAG_PHASE:
             rec = self.record_of(flag_x)
@@ -153,7 +174,8 @@ class Bench:
 
     def read_lookup(self):
         tag = (self.xing - self.latency) & 0xFFFF
-        status = dict(prim_single=0, prim_bad=0, flag_single=0, flag_bad=0)
+        status = dict(prim_single=0, prim_bad=0, flag_single=0, flag_bad=0, cand_single=0,
+                      cand_bad=0)
         counts = dict(single=0, double=0, stale=0)
         record = dict(flag=FORCED_FLAGS)
         prim = self.prim_rows.get(tag % 1024)
@@ -189,6 +211,19 @@ class Bench:
             record.update(flag=array_pack(rec["flag"], 2),
                           class_code=array_pack(rec["class_code"], 2),
                           tower_error=rec["tower_error"], halo_missing=rec["halo_missing"])
+        cand = self.cand_rows.get(tag % 1024)
+        if cand is None or (cand["inject"] != "double" and (cand["xing"] >> 10) & 63 != tag >> 10):
+            status["cand_bad"] = 1
+            counts["stale"] += 1
+        elif cand["inject"] == "double":
+            status["cand_bad"] = 1
+            counts["double"] += 1
+        else:
+            if cand["inject"] == "single":
+                status["cand_single"] = 1
+                counts["single"] += 1
+            rec = self.record_of(cand["xing"])
+            record.update(cand_count=rec["cand_count"], cand=array_pack(rec["cand"], 16))
         self.lookups[self.xing] = dict(record=RECORD.pack(**status, **record), flag=record["flag"])
         # the counters see every L1A that takes a FIFO entry
         for _ in range(self.accepted.pop(self.xing, 0)):

@@ -49,6 +49,7 @@ SUMS = Layout(*TAG, ("quadrant", 76), ("total", 21), ("above_min", 1), ("above_m
               ("in_window", 1))
 SRFLAGS = Layout(*TAG, ("halo_missing", 8), ("tower_error", 32), ("class_code", 64),
                  ("flag", 64))
+CANDS = Layout(*TAG, ("count", 4), ("cand", 128))
 READOUT_CFG = Layout(
     ("latency", 10), ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16),
     ("force_mask", 32 * 25), ("timeout", 8), ("filter_enable", 1), ("filter_min", 28),
@@ -57,7 +58,7 @@ READOUT_CFG = Layout(
 INJECT = Layout(("target", 3), ("link", 5), ("bit_a", 7), ("bit_b", 7))
 RECORD = Layout(
     ("prim_single", 1), ("prim_bad", 1), ("flag_single", 1), ("flag_bad", 1),
-    ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1),
+    ("cand_single", 1), ("cand_bad", 1), ("cand_count", 4), ("cand", 128), ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1),
     ("above_max", 1), ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21),
     ("quadrant", 76), ("flag", 64), ("class_code", 64), ("halo_missing", 8),
 )

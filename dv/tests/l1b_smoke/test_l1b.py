@@ -55,7 +55,7 @@ async def timeout_one_acts_as_two(dut):
 
 @cocotb.test(timeout_time=360, timeout_unit="us")
 async def stale_and_ecc(dut):
-    """Unwritten rows, injected single and double errors and a wrong stamp after the wrap."""
+    """Unwritten rows, injected single and double errors in all three parts and a wrong stamp after the wrap."""
     bench = Bench(dut, seed=12, latency=30, timeout=40)
     bench.commands[5] = {"l1a"}
     bench.injects[40] = dict(target=1, bit_a=5, bit_b=5)
@@ -68,6 +68,13 @@ async def stale_and_ecc(dut):
     bench.commands[95] = {"l1a"}
     bench.injects[80] = dict(target=1, bit_a=70, bit_b=70)
     bench.commands[107] = {"l1a"}
+    # the candidates of crossing 86 or 87 take the next injection, so both are read
+    bench.injects[90] = dict(target=5, bit_a=7, bit_b=7)
+    bench.commands[116] = {"l1a"}
+    bench.commands[117] = {"l1a"}
+    bench.injects[100] = dict(target=5, bit_a=3, bit_b=50)
+    bench.commands[126] = {"l1a"}
+    bench.commands[127] = {"l1a"}
     bench.skip |= {1030, 1040}
     bench.commands[1060] = {"l1a"}
     bench.commands[1070] = {"l1a"}
@@ -75,7 +82,7 @@ async def stale_and_ecc(dut):
     await bench.start()
     await bench.run(1100)
     await bench.drain()
-    assert bench.counts == dict(single=3, double=2, stale=6, empty=0, lost=0, tcd_lost=0, merge=0), \
+    assert bench.counts == dict(single=4, double=3, stale=9, empty=0, lost=0, tcd_lost=0, merge=0), \
         bench.counts
 
 
