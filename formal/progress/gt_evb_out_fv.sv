@@ -2,7 +2,7 @@ module gt_evb_out_fv
   import gt_pkg::*;
 #(
     // consecutive ready cycles within which a waiting descriptor is popped
-    parameter int unsigned POP_BOUND = 23,
+    parameter int unsigned POP_BOUND = 25,
     // largest block in beats, kept small so that a fragment ends within the bound
     parameter int unsigned BLOCK_MAX = 3
 ) (

@@ -32,6 +32,7 @@ module gt_evb_out
   localparam logic [BUILDER_W-1:0] LastBuilder = BUILDER_W'(NUM_BUILDERS - 1);
   localparam logic [SECTION_INDEX_W-1:0] LastTriggerBeat = SECTION_INDEX_W'(TRIGGER_BEATS - 1);
   localparam logic [SECTION_INDEX_W-1:0] LastFlagBeat = SECTION_INDEX_W'(FLAG_BEATS - 1);
+  localparam logic [SECTION_INDEX_W-1:0] LastCandBeat = SECTION_INDEX_W'(CAND_BEATS - 1);
   localparam int unsigned SumW = FRAG_LEN_W;
 
   typedef logic [BEAT_WORDS-1:0][WORD_W-1:0] words_t;
@@ -81,6 +82,7 @@ module gt_evb_out
 
   words_t trigger_beat;
   words_t flag_beat;
+  words_t cand_beat;
 
   logic seq_stream_valid;
   gt_evb_out_beat_t seq_stream_beat;
@@ -134,6 +136,8 @@ module gt_evb_out
     record_status.prim_bad        = desc_q.record.prim_bad;
     record_status.flag_single     = desc_q.record.flag_single;
     record_status.flag_bad        = desc_q.record.flag_bad;
+    record_status.cand_single     = desc_q.record.cand_single;
+    record_status.cand_bad        = desc_q.record.cand_bad;
     record_status.renumbered      = desc_q.renumbered;
     decision_status.filter_enable = build_out_decision.filter_enable;
     decision_status.above_min     = build_out_decision.above_min;
@@ -145,6 +149,8 @@ module gt_evb_out
       record_status.prim_bad    = l1b_evb_desc.record.prim_bad;
       record_status.flag_single = l1b_evb_desc.record.flag_single;
       record_status.flag_bad    = l1b_evb_desc.record.flag_bad;
+      record_status.cand_single = l1b_evb_desc.record.cand_single;
+      record_status.cand_bad    = l1b_evb_desc.record.cand_bad;
       record_status.renumbered  = l1b_evb_desc.renumbered;
     end
   end
@@ -153,6 +159,7 @@ module gt_evb_out
   always_comb begin
     header_next              = '0;
     header_next.marker       = FRAG_HEADER_MARKER;
+    header_next.version      = FRAG_VERSION;
     header_next.event_number = desc_q.event_number;
     header_next.bunch        = desc_q.bunch;
     header_next.orbit        = desc_q.orbit;
@@ -199,7 +206,7 @@ module gt_evb_out
     end
   end
 
-  // trigger and flag blocks
+  // trigger, flag and candidate blocks
   always_comb begin
     trigger_beat = '0;
     case (section_beat_q)
@@ -237,6 +244,15 @@ module gt_evb_out
     end
   end
 
+  always_comb begin
+    cand_beat = '0;
+    if (section_beat_q == '0) begin
+      cand_beat[0] = {CAND_BLOCK_MARKER, (WORD_W - 8)'(desc_q.record.cand_count)};
+    end else begin
+      cand_beat = desc_q.record.cand;
+    end
+  end
+
   // data blocks
   assign block_beat_ready = (state_q == SEQ_BLOCK) && (remaining_q != '0) && stream_seq_ready;
   assign block_take = block_beat_ready && build_out_beat_valid[builder_q];
@@ -270,6 +286,10 @@ module gt_evb_out
       SEQ_FLAG: begin
         seq_stream_valid = stream_seq_ready;
         seq_stream_beat.data = flag_beat;
+      end
+      SEQ_CAND: begin
+        seq_stream_valid = stream_seq_ready;
+        seq_stream_beat.data = cand_beat;
       end
       SEQ_BLOCK: begin
         seq_stream_valid = block_take;
@@ -325,11 +345,16 @@ module gt_evb_out
         end
         SEQ_FLAG: begin
           state_enable      = push;
-          state_next        = (section_beat_q == LastFlagBeat) ? SEQ_BLOCK : SEQ_FLAG;
+          state_next        = (section_beat_q == LastFlagBeat) ? SEQ_CAND : SEQ_FLAG;
+          section_beat_next = (section_beat_q == LastFlagBeat) ? '0 : section_beat_q + 1'b1;
+        end
+        SEQ_CAND: begin
+          state_enable      = push;
+          state_next        = (section_beat_q == LastCandBeat) ? SEQ_BLOCK : SEQ_CAND;
           section_beat_next = section_beat_q + 1'b1;
           builder_next      = '0;
           remaining_next    = block_len_q[0];
-          block_first_next  = push && (section_beat_q == LastFlagBeat);
+          block_first_next  = push && (section_beat_q == LastCandBeat);
         end
         SEQ_BLOCK: begin
           state_enable     = block_take || block_advance || block_first_q;

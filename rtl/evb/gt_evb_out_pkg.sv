@@ -9,8 +9,10 @@ package gt_evb_out_pkg;
   localparam int unsigned FLAG_BEATS = 2;
   localparam int unsigned SECTION_INDEX_W = 2;
 
-  // header, trigger block, flag block and trailer around the data blocks
-  localparam int unsigned FIXED_BEATS = 1 + TRIGGER_BEATS + FLAG_BEATS + 1;
+  localparam int unsigned CAND_BEATS = CAND_BLOCK_BEATS;
+
+  // header, trigger, flag and candidate blocks and trailer around the data blocks
+  localparam int unsigned FIXED_BEATS = 1 + TRIGGER_BEATS + FLAG_BEATS + CAND_BEATS + 1;
   localparam logic [FRAG_LEN_W-1:0] SHORT_FRAG_BEATS = FRAG_LEN_W'(2);
 
   typedef enum logic [1:0] {
@@ -27,7 +29,9 @@ package gt_evb_out_pkg;
   } gt_evb_out_beat_t;
 
   typedef struct packed {
-    logic [5:0] zero;
+    logic [3:0] zero;
+    logic       cand_bad;
+    logic       cand_single;
     logic       renumbered;
     logic       incomplete;
     logic       in_window;
@@ -42,14 +46,15 @@ package gt_evb_out_pkg;
 
   // words 3 down to 0
   typedef struct packed {
-    gt_evb_out_status_t status;
-    logic [15:0]        length;
-    logic [ORBIT_W-1:0] orbit;
-    gt_event_type_e     event_type;
-    logic [16:0]        zero;
-    logic [BUNCH_W-1:0] bunch;
-    logic [7:0]         marker;
-    logic [EVENT_W-1:0] event_number;
+    gt_evb_out_status_t        status;
+    logic [15:0]               length;
+    logic [ORBIT_W-1:0]        orbit;
+    gt_event_type_e            event_type;
+    logic [FRAG_VERSION_W-1:0] version;
+    logic [12:0]               zero;
+    logic [BUNCH_W-1:0]        bunch;
+    logic [7:0]                marker;
+    logic [EVENT_W-1:0]        event_number;
   } gt_evb_out_header_t;
 
   typedef struct packed {
@@ -68,8 +73,9 @@ package gt_evb_out_pkg;
     SEQ_HEADER  = 3'd2,
     SEQ_TRIGGER = 3'd3,
     SEQ_FLAG    = 3'd4,
-    SEQ_BLOCK   = 3'd5,
-    SEQ_TRAILER = 3'd6
+    SEQ_CAND    = 3'd5,
+    SEQ_BLOCK   = 3'd6,
+    SEQ_TRAILER = 3'd7
   } gt_evb_out_seq_e;
 
 endpackage

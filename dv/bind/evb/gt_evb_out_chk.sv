@@ -26,6 +26,10 @@ module gt_evb_out_chk
   // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned WordW = 32;
+  localparam int unsigned StatusLsb = WordW / 2;
+  // after the header, the trigger block and the flag block
+  localparam logic [FRAG_LEN_W-1:0] CandBeat = FRAG_LEN_W'(1 + 4 + 2);
+  localparam logic [FRAG_LEN_W-1:0] FirstBlockBeat = CandBeat + FRAG_LEN_W'(CAND_BLOCK_BEATS);
 
   typedef logic [BEAT_W/WordW-1:0][WordW-1:0] words_t;
 
@@ -58,6 +62,9 @@ module gt_evb_out_chk
   gt_event_type_e header_type_q;
   logic [NUM_BUILDERS-1:0] block_header_due_q;
   logic [NUM_BUILDERS-1:0][7:0] block_len_q;
+  logic [CAND_COUNT_W-1:0] cand_count_q;
+  gt_candidate_t [MAX_CANDIDATES-1:0] cand_q;
+  logic body_beat;
 
   assign words = m_axis_tdata;
   assign resync = tcd_timing.resync;
@@ -67,6 +74,7 @@ module gt_evb_out_chk
   assign in_transmission = (open_q || frag_start) && !(m_axis_tvalid && m_axis_tlast);
   assign truncated = words[2][0];
   assign header_type = gt_event_type_e'(words[1][31:29]);
+  assign body_beat = new_beat && !frag_start && !m_axis_tlast && header_type_q == EVENT_NORMAL;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,6 +147,29 @@ module gt_evb_out_chk
       frag_start && header_type != EVENT_NORMAL |-> words[3][FRAG_LEN_W-1:0] == FRAG_LEN_W'(2))
   else $error("two-beat fragment with length %0d", $sampled(words[3][FRAG_LEN_W-1:0]));
 
+  header_version_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_start |-> words[1][28:25] == FRAG_VERSION && words[1][24:12] == '0
+      && words[3][31:28] == '0)
+  else
+    $error(
+        "header word 1 %08x or status %04x malformed", $sampled(words[1]), $sampled(words[3][31:16])
+    );
+
+  // candidate status from the record, none in lost and flushed fragments
+  short_cand_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_start && (header_type == EVENT_LOST || header_type == EVENT_FLUSHED)
+      |-> words[3][StatusLsb+10+:2] == '0)
+  else $error("candidate status in a lost or flushed fragment");
+
+  cand_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop && !resync && header_type != EVENT_LOST && header_type != EVENT_FLUSHED
+      |-> words[3][StatusLsb+10+:2] == {l1b_evb_desc.record.cand_bad,
+                                       l1b_evb_desc.record.cand_single})
+  else $error("candidate status differs from the record");
+
   trailer_format_a :
   assert property (@(posedge clk) disable iff (!rst_n) trailer_new |->
       words[1][31:16] == {FRAG_TRAILER_MARKER, 8'h00} && words[2][31:1] == '0 && words[3] == '0)
@@ -176,6 +207,31 @@ module gt_evb_out_chk
   truncate_cause_a :
   assert property (@(posedge clk) disable iff (!rst_n) trailer_new && truncated |-> truncate_due_q)
   else $error("truncated trailer without a resync");
+
+  // Block order of a normal fragment: the candidate block follows the
+  // trigger and flag blocks and carries the record's candidates, and the
+  // block of builder 0 follows it.
+  always_ff @(posedge clk) begin
+    if (evb_l1b_desc_pop) begin
+      cand_count_q <= l1b_evb_desc.record.cand_count;
+      cand_q       <= l1b_evb_desc.record.cand;
+    end
+  end
+
+  cand_header_a :
+  assert property (@(posedge clk) disable iff (!rst_n) body_beat && count_q == CandBeat |->
+      m_axis_tdata == BEAT_W'({CAND_BLOCK_MARKER, (WordW - 8)'(cand_count_q)}))
+  else $error("candidate block opens with %032x", $sampled(m_axis_tdata));
+
+  cand_positions_a :
+  assert property (@(posedge clk) disable iff (!rst_n) body_beat
+      && count_q == CandBeat + 1'b1 |-> m_axis_tdata == cand_q)
+  else $error("candidate positions %032x differ from the record", $sampled(m_axis_tdata));
+
+  first_block_a :
+  assert property (@(posedge clk) disable iff (!rst_n) body_beat && count_q == FirstBlockBeat |->
+      words[0][31:24] == BLOCK_MARKER)
+  else $error("beat %0d of a normal fragment is not the block of builder 0", FirstBlockBeat);
 
   // descriptor order, the header is presented in the cycle of its pop
   desc_pop_valid_a :

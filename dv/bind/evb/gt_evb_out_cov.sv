@@ -14,16 +14,20 @@ module gt_evb_out_cov
   localparam int unsigned TypeLsb = 32 + 29;
   localparam int unsigned IncompleteBit = 96 + 16 + 8;
   localparam int unsigned TruncatedBit = 64;
+  localparam int unsigned CandBadBit = 96 + 16 + 11;
+  localparam int unsigned CandBeat = 1 + 4 + 2;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  logic           taken;
-  logic           header;
-  logic           trailer;
-  gt_event_type_e kind;
-  logic           inside_q;
+  logic                 taken;
+  logic                 header;
+  logic                 trailer;
+  gt_event_type_e       kind;
+  logic                 inside_q;
+  logic                 normal_q;
+  logic           [3:0] beat_q;
 
   // header and trailer beats as taken by the sink
   assign taken   = m_axis_tvalid && m_axis_tready;
@@ -34,8 +38,16 @@ module gt_evb_out_cov
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inside_q <= 1'b0;
+      normal_q <= 1'b0;
+      beat_q   <= '0;
     end else if (taken) begin
       inside_q <= !m_axis_tlast;
+      if (header) begin
+        normal_q <= kind == EVENT_NORMAL;
+        beat_q   <= 4'd1;
+      end else if (beat_q != '1) begin
+        beat_q <= beat_q + 1'b1;
+      end
     end
   end
 
@@ -56,6 +68,11 @@ module gt_evb_out_cov
   cover property (trailer && m_axis_tdata[TruncatedBit]);
   c_fragment_held :
   cover property (m_axis_tvalid && !m_axis_tready);
+  c_fragment_cand_bad :
+  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[CandBadBit]);
+  c_fragment_cand_eight :
+  cover property (taken && normal_q && beat_q == 4'(CandBeat) && !m_axis_tlast
+                  && m_axis_tdata[31:24] == CAND_BLOCK_MARKER && m_axis_tdata[3:0] == 4'd8);
 
 endmodule
 

@@ -4,6 +4,8 @@ import zlib
 
 TOWERS = 32
 BUILDERS = 4
+CANDIDATES = 8
+VERSION = 1
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
 MASK32 = (1 << 32) - 1
 
@@ -49,7 +51,7 @@ TIMING = Layout(
 )
 RECORD = Layout(
     ("prim_single", 1), ("prim_bad", 1), ("flag_single", 1), ("flag_bad", 1),
-    ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1),
+    ("cand_single", 1), ("cand_bad", 1), ("cand_count", 4), ("cand", 128), ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1),
     ("above_max", 1), ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21),
     ("quadrant", 76), ("flag", 64), ("class_code", 64), ("halo_missing", 8),
 )
@@ -63,9 +65,15 @@ DECISION = Layout(
 
 
 def random_record(rng):
+    # a bad candidate part comes from the latency buffer as count 0 and zero positions
+    cand_bad = int(rng.random() < 0.2)
+    count = 0 if cand_bad else rng.randint(0, CANDIDATES)
+    cands = [rng.getrandbits(16) for _ in range(count)] + [0] * (CANDIDATES - count)
     return dict(
         prim_single=rng.getrandbits(1), prim_bad=rng.getrandbits(1),
         flag_single=rng.getrandbits(1), flag_bad=rng.getrandbits(1),
+        cand_single=int(not cand_bad and rng.random() < 0.2), cand_bad=cand_bad,
+        cand_count=count, cand=cands,
         cet=[rng.getrandbits(8) for _ in range(TOWERS)],
         fine_grain=rng.getrandbits(32), tower_error=rng.getrandbits(32),
         in_window=rng.getrandbits(1), above_max=rng.getrandbits(1),
@@ -96,7 +104,7 @@ def random_block(rng, builder, length):
 
 def record_status(record):
     return (record["prim_single"] | record["prim_bad"] << 1 | record["flag_single"] << 2
-            | record["flag_bad"] << 3)
+            | record["flag_bad"] << 3 | record["cand_single"] << 10 | record["cand_bad"] << 11)
 
 
 def decision_status(decision):
@@ -108,7 +116,7 @@ def decision_status(decision):
 def header_beat(event_number, event_type, bunch, orbit, status, length):
     return words_to_beat([
         0xF0 << 24 | event_number,
-        event_type << 29 | bunch,
+        event_type << 29 | VERSION << 25 | bunch,
         orbit,
         status << 16 | length,
     ])
@@ -135,6 +143,13 @@ def flag_beats(record, decision):
     ]
 
 
+def cand_beats(record):
+    return [
+        words_to_beat([0xC0 << 24 | record["cand_count"], 0, 0, 0]),
+        array_pack(record["cand"], 16),
+    ]
+
+
 def beat_bytes(beats):
     return b"".join(beat.to_bytes(16, "little") for beat in beats)
 
@@ -157,9 +172,9 @@ def expected_fragment(desc, decision=None, blocks=None):
     elif kind == NORMAL:
         status = record_status(record) | decision_status(decision) | marked
         data = [beat for block in blocks for beat in block]
-        length = 1 + 4 + 2 + len(data) + 1
+        length = 1 + 4 + 2 + 2 + len(data) + 1
         beats = [header_beat(number, NORMAL, desc["bunch"], desc["orbit"], status, length)]
-        beats += trigger_beats(record) + flag_beats(record, decision) + data
+        beats += trigger_beats(record) + flag_beats(record, decision) + cand_beats(record) + data
     elif kind == EMPTY:
         beats = [header_beat(number, EMPTY, desc["bunch"], desc["orbit"],
                              record_status(record) | marked, 2)]

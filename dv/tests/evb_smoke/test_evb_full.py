@@ -9,9 +9,10 @@ from evb_ref import BUILDERS, random_event
 from test_evb_smoke import Bench, filter_config
 
 NORMAL, EMPTY, REJECTED = 0, 1, 2
-RECORD_W = 573
+RECORD_W = 707
 TRIGGER_BEATS = 4
 FLAG_BEATS = 2
+VERSION = 1
 MASK32 = (1 << 32) - 1
 
 
@@ -36,10 +37,12 @@ def fragment(kind, number, bunch, orbit, decision=None, blocks=()):
         body += [0, words_beat([decision["energy"],
                                 (decision["forced_count"] << 16) | decision["other_count"],
                                 0, 0])]
+        # candidate block of the zero record, no candidates
+        body += [words_beat([0xC0 << 24, 0, 0, 0]), 0]
         for block in blocks:
             body += block
     length = len(body) + 2
-    header = words_beat([0xF0000000 | number, (kind << 29) | bunch, orbit,
+    header = words_beat([0xF0000000 | number, (kind << 29) | (VERSION << 25) | bunch, orbit,
                          (status << 16) | length])
     beats = [header] + body
     crc = zlib.crc32(b"".join(b.to_bytes(16, "little") for b in beats))
