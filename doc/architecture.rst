@@ -1,7 +1,7 @@
 Giau-TRC microarchitecture
 ==========================
 
-The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into eleven units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
+The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into twelve units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
 
 Units
 -----
@@ -34,13 +34,17 @@ Units
      - 1
      - quadrant and total sums, offset, window bits
      - flops
+   * - gt_clu
+     - 1
+     - local-maximum seeds, 3 x 3 and 2 x 2 sums, isolation, eight compacted electron and photon candidates
+     - flops
    * - gt_srp
      - 1
      - classes, halo ports, deadline lookup, 3 x 3 dilation, flags
      - flops
    * - gt_ttx
      - 1
-     - two trigger output lanes with CRC-16 and the fixed pad
+     - three trigger output lanes with CRC-16 and the fixed pad
      - flops
    * - gt_l1b
      - 1
@@ -96,7 +100,9 @@ Cycle numbers count from the capture cycle ``C`` of a crossing inside the block,
      - C + 18
    * - sums and window bits out of gt_tet
      - C + 21
-   * - snapshot of primitives and sums in gt_ttx
+   * - candidates out of gt_clu
+     - C + 23
+   * - snapshot of primitives, sums and candidates in gt_ttx
      - C + 27
    * - first trigger output word
      - C + 29
@@ -107,9 +113,51 @@ Each FIR engine handles one slot per cycle. The strip map select, the tap produc
 
 Compression takes five stages: the compare with every segment start and the choice of segment, the segment select and offset, the partial products of each byte of the offset with each nibble of the slope, their sum, and the base with saturation. The fine-grain bit takes three stages beside it: the partial products of each byte of Et with each nibble of the ratio, their sum together with the best pair, and the compare. The tower stage forms the four adjacent pairs and which pair of each overlapping two is larger, and the fine-grain stage picks the best. The total energy adds pairs of towers, then the quadrants, the total, the offset and the window bits, one stage each.
 
-gt_ttx takes the newest primitives and sums at ``C + 27``, so both must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, now five cycles on both. A stage added to gt_tpg or gt_tet takes one cycle of the pad, and the first output word stays at ``C + 30``.
+gt_ttx takes the newest primitives, sums and candidates at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, now five cycles on the primitives and sums and three on the candidates. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 30``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word by word in the same cycles and with its own CRC-16, so the candidates of a crossing leave with its primitives and keep their latency. Lanes 0 and 1 are formed as before, and the one lane valid covers all three.
 
 Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings. The offset and window copies of gt_tet are loaded one stage earlier, as the tagged crossing enters the stage before their use, to keep a select out of the subtract and the compares. The crossing ahead has left the using stage by then, so the effect is the same.
+
+Cluster finder
+~~~~~~~~~~~~~~
+
+gt_clu handles the 32 towers in parallel and takes seven stages from the tower energies at ``C + 16`` to the candidates at ``C + 23``. No path in a stage holds more than one full-width carry chain or the multiply, and a stage's registers are loaded by the crossing's valid bit. The cycle in the table is the one in which the stage's registers hold the crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - 1
+     - C + 17
+     - tower Et and error bits registered
+   * - 2
+     - C + 18
+     - one compare per pair of neighbours and the local-maximum test, the threshold compare, row sums of three towers and adjacent pairs, error and saturation over each 3 x 3
+   * - 3
+     - C + 19
+     - 3 x 3 sums from three row sums, 2 x 2 sums from two pairs, seed count of each row and of the seeds to the left of each tower
+   * - 4
+     - C + 20
+     - energy shifted and saturated, core as the largest of four 2 x 2 sums, isolation product, position of every seed and one select bit per position and tower
+   * - 5
+     - C + 21
+     - isolation compare and the word of every tower
+   * - 6
+     - C + 22
+     - compaction, one AND-OR select of a tower word per position
+   * - 7
+     - C + 23
+     - fine-grain bit of each listed seed, candidates out
+
+Each pair of neighbours is compared once. The later tower passes its side of the rule when it is greater, and the earlier tower passes its side when the later one is not greater, so 94 compares serve both the strict and the non-strict test. Sums of three terms use a carry-save step ahead of one carry chain. The core and the isolation are formed for the twelve interior towers only, because a seed on the edge is never isolated. The compare ``256 (E - core) < ISO_FRAC E`` is formed as ``(256 - ISO_FRAC) E < 256 core``, which is exact in integers and leaves no subtract in front of the 9 x 20-bit multiply.
+
+The positions come from a prefix count, not a sort. A seed's position is the number of seeds before it in tower order, which is the seed count of the rows above plus the seeds to its left in its own row, and each position selects the one tower whose seed holds it. Positions beyond the count select nothing and stay zero. No two seeds touch, so a tile holds at most eight and the count fits in four bits.
+
+The fine-grain bits arrive with the primitives at ``C + 21``. They are held in a register loaded by the primitives' valid bit, and stage 7 picks the bit of each listed tower by its index.
+
+The seed threshold is copied as the BC0-tagged crossing enters stage 1, for the compare of stage 2, and the shift and isolation fraction as it enters stage 3, for stage 4. The isolation copy holds ``256 - ISO_FRAC``. ``CLU_SEED`` and ``CLU_CFG`` are shadowed words, so the register block scrubs their active copies like every other.
 
 Readout path
 ------------

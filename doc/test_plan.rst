@@ -338,6 +338,12 @@ fragment when its trailer is taken.
    * - beat held under backpressure
      - ``gt_evb_out_cov.c_fragment_held``
      - ``evb_out_smoke``, ``readout_backpressure``
+   * - normal fragment with a bad candidate part
+     - ``gt_evb_out_cov.c_fragment_cand_bad``
+     - ``evb_out_smoke``, ``readout_candidates``
+   * - candidate block with eight candidates
+     - ``gt_evb_out_cov.c_fragment_cand_eight``
+     - ``evb_out_smoke``
 
 Registers
 ---------
