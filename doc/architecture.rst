@@ -49,7 +49,7 @@ Units
    * - gt_l1b
      - 1
      - latency buffer with SECDED, L1A FIFO, event numbers, lost and flushed runs, slot ring
-     - twelve 256 x 256 macros for the buffer, macros for the FIFO records
+     - sixteen 256 x 256 macros for the buffer, four 64 x 256 macros for the FIFO records
    * - gt_rin
      - 32
      - readout packet checks, slot matching, zero suppression, kept sums, derandomizer
@@ -164,7 +164,54 @@ Readout path
 
 An L1A reads the latency buffer in phase 2 of its own crossing, and the record is decoded two cycles later. The decoded record enters the L1A FIFO, and a normal event opens a slot, which is broadcast to every readout input together with its flags and the zero-suppression settings. Each readout input parses its link, matches packets to its open slots, suppresses channels as the packet streams past, and writes kept channels into its derandomizer. When a link closes a slot, it reports the kept sum and channel counts to the event builder.
 
-A block builder starts a slot once its eight links have closed it. It reads the kept channels from the derandomizers, writes the block into its block FIFO behind a working pointer, and publishes the block only after the filter has decided the event. A reject rewinds the working pointer. The output handler follows the descriptor stream of gt_l1b in L1A order, which includes empty, lost and flushed events, and merges the header, trigger block, flag block and the four published blocks into one fragment with a CRC-32 trailer.
+A block builder starts a slot once its eight links have closed it. It reads the kept channels from the derandomizers, writes the block into its block FIFO behind a working pointer, and publishes the block only after the filter has decided the event. A reject rewinds the working pointer. The output handler follows the descriptor stream of gt_l1b in L1A order, which includes empty, lost and flushed events, and merges the header, trigger block, flag block, candidate block and the four published blocks into one fragment with a CRC-32 trailer.
+
+Latency buffer
+~~~~~~~~~~~~~~
+
+Each crossing's record is kept in three parts, and each part has its own column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 12 12 24 24
+
+   * - Part
+     - SECDED words
+     - Bits
+     - Macros
+     - Arrives
+     - Written
+   * - primitive
+     - 7
+     - 504
+     - 8 (4 deep, 2 wide)
+     - C + 21, primitives and sums
+     - C + 22
+   * - candidate
+     - 3
+     - 216
+     - 4
+     - C + 23, from gt_clu
+     - C + 24
+   * - flag
+     - 3
+     - 216
+     - 4
+     - C + 21 + 8 D
+     - C + 22 + 8 D
+
+Every crossing reads all three columns at the same row in phase 2. A write that falls on that cycle waits one cycle, which a staged part can afford because the next part of its kind comes eight cycles later. Each column thus sees one write and one read per crossing, never two accesses in a cycle, and writes of different parts may share a cycle because they use different macros. The checker bound to ``gt_l1b_lbuf`` asserts the single access for every column.
+
+The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count and the upper six bits of the crossing tag in word 2. The candidates of a crossing are written about ``8 D - 2`` cycles before its flags, so the smallest legal latency, which waits for the flag part, also finds the candidate part. The checker asserts that a read which finds a crossing's flag part in its row also finds its candidate part there.
+
+A valid bit per row and part, cleared by reset, is set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own corrected-word count, double error and stamp check, so a bad candidate part replaces only the candidates of the event by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale.
+
+An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256``, 1,024 bits wide, one macro more than without the candidates.
+
+Output handler
+~~~~~~~~~~~~~~
+
+The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, all formed from the descriptor and the filter decision, then the four published blocks and the trailer. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries the format version 1 in every fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 count the candidate beats as any other beat, and the block FIFO levels seen by the throttle do not change.
 
 Changes from the plan
 ---------------------
