@@ -231,6 +231,15 @@ buffer is also read at rows that are stale or were never written.
    * - flag part, stale row
      - ``gt_l1b_cov.c_lbuf_flag_stale``
      - ``l1b_smoke``, ``readout_l1b``
+   * - candidate part, single error
+     - ``gt_l1b_cov.c_lbuf_cand_single``
+     - ``l1b_smoke``, ``readout_candidates``
+   * - candidate part, double error
+     - ``gt_l1b_cov.c_lbuf_cand_double``
+     - ``l1b_smoke``, ``readout_candidates``
+   * - candidate part, stale row
+     - ``gt_l1b_cov.c_lbuf_cand_stale``
+     - ``l1b_smoke``, ``readout_l1b``, ``readout_candidates``
    * - derandomizer, single error
      - ``gt_rin_cov.c_derand_single``
      - ``rin_smoke``, ``readout_l1b``
