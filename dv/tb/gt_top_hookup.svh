@@ -12,7 +12,7 @@
   logic irq;
 
   // outputs
-  logic [NUM_LANES-1:0][LINK_WORD_W-1:0] tt_data;
+  logic [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] tt_data;
   logic [NUM_LANES-1:0] tt_valid;
   logic [127:0] m_axis_tdata;
   logic [15:0] m_axis_tkeep;

@@ -5,7 +5,7 @@ module gt_trigger_monitor
     input logic                                         rst_n,
     input logic                                         flush,
     input logic [              31:0]                    cycle,
-    input logic [     NUM_LANES-1:0][  LINK_WORD_W-1:0] tt_data,
+    input logic [  NUM_TT_LANES-1:0][  LINK_WORD_W-1:0] tt_data,
     input logic [     NUM_LANES-1:0]                    tt_valid,
     input logic [NUM_HALO_PORTS-1:0]                    halo_valid,
     input logic [NUM_HALO_PORTS-1:0][      BUNCH_W-1:0] halo_stamp,
@@ -31,7 +31,8 @@ module gt_trigger_monitor
     if (^tt_valid === 1'bx) begin
       $fdisplay(events_file, "%0d unknown tt_valid %b", cycle, tt_valid);
     end else if (|tt_valid) begin
-      $fdisplay(lanes_file, "%0d %b %h %h", cycle, tt_valid, tt_data[0], tt_data[1]);
+      $fdisplay(lanes_file, "%0d %b %h %h %h", cycle, tt_valid, tt_data[0], tt_data[1],
+                tt_data[2]);
     end
 
     if (^halo_valid === 1'bx) begin

@@ -42,6 +42,9 @@ class TriggerConfig:
     tet_max: int = 0x1FFFFF
     srp_low: tuple = (0xFFFF,) * NUM_TOWERS
     srp_high: tuple = (0xFFFF,) * NUM_TOWERS
+    clu_seed: int = 256
+    clu_shift: int = 8
+    clu_iso_frac: int = 26
 
     @property
     def orbit_length(self):
@@ -107,6 +110,10 @@ def trigger_writes(config, base=None):
         pair = (config.srp_low[tower], config.srp_high[tower])
         if base is None or pair != (base.srp_low[tower], base.srp_high[tower]):
             put("SRP_THR", tower, LOW=pair[0], HIGH=pair[1])
+    if base is None or config.clu_seed != base.clu_seed:
+        put("CLU_SEED", VALUE=config.clu_seed)
+    if base is None or (config.clu_shift, config.clu_iso_frac) != (base.clu_shift, base.clu_iso_frac):
+        put("CLU_CFG", SHIFT=config.clu_shift, ISO_FRAC=config.clu_iso_frac)
     return writes
 
 
@@ -144,6 +151,7 @@ def trigger_from_words(word):
 
     timing = get("TIMING_CFG")
     tpg = get("TPG_CFG")
+    cluster = get("CLU_CFG")
     delays = []
     for index in range(4):
         value = word("LINK_DELAY", index)
@@ -173,6 +181,9 @@ def trigger_from_words(word):
         tet_max=get("TET_MAX")["VALUE"],
         srp_low=tuple(get("SRP_THR", t)["LOW"] for t in range(NUM_TOWERS)),
         srp_high=tuple(get("SRP_THR", t)["HIGH"] for t in range(NUM_TOWERS)),
+        clu_seed=get("CLU_SEED")["VALUE"],
+        clu_shift=cluster["SHIFT"],
+        clu_iso_frac=cluster["ISO_FRAC"],
     )
 
 

@@ -124,3 +124,30 @@ def unpack_output_frame(lanes):
         crc_ok=[lane_crc(lane) == (lane[7] & 0xFFFF) for lane in lanes],
         reserved=[(lanes[0][6] >> 19) & 0x3FF, lanes[1][4] >> 21, lanes[1][5] >> 19, lanes[1][6] >> 19],
     )
+
+
+def pack_cluster_lane(bunch, bc0_tag, count, positions):
+    """Lane 2 words from the candidate count and the eight 16-bit positions."""
+    lane = [0] * 8
+    lane[0] = (int(bool(bc0_tag)) << 31) | ((bunch & BUNCH_MASK) << 19) | (count & 0xF)
+    for word in range(4):
+        lane[1 + word] = (positions[2 * word] & 0xFFFF) | ((positions[2 * word + 1] & 0xFFFF) << 16)
+    lane[7] = lane_crc(lane)
+    return lane
+
+
+def unpack_cluster_lane(lane):
+    positions = []
+    for word in range(1, 5):
+        positions += [lane[word] & 0xFFFF, lane[word] >> 16]
+    return dict(
+        bc0_tag=(lane[0] >> 31) & 1,
+        bunch=(lane[0] >> 19) & BUNCH_MASK,
+        count=lane[0] & 0xF,
+        candidates=[
+            dict(tower=p >> 11, fine_grain=(p >> 10) & 1, isolation=(p >> 9) & 1, error=(p >> 8) & 1, energy=p & 0xFF)
+            for p in positions
+        ],
+        crc_ok=lane_crc(lane) == (lane[7] & 0xFFFF),
+        reserved=[(lane[0] >> 4) & 0x7FFF, lane[5], lane[6], lane[7] >> 16],
+    )

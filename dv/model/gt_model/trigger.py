@@ -2,8 +2,9 @@ from collections import defaultdict
 from dataclasses import dataclass, field
 
 from .bxa import Alignment, Histogram, NUM_LINKS
+from .cluster import find_clusters
 from .config import RegisterFile
-from .frames import UNLOCKED_RECORD, OutputFrame, pack_output_frame
+from .frames import UNLOCKED_RECORD, OutputFrame, pack_cluster_lane, pack_output_frame
 from .lrx import RECORD_DELAY, LinkReceiver
 from .regs import ACTIVE_OFFSET, REGS
 from .timing import BC0, CYCLES_PER_XING, Timing
@@ -58,6 +59,8 @@ class ExpectedFrame:
     classes: list
     timing_bunch: int = 0
     towers: object = None
+    clusters: object = None
+    config: object = None
 
 
 @dataclass
@@ -334,6 +337,9 @@ class TriggerModel:
             in_window=sums["in_window"],
             xing=aligned.xing,
         )
+        clusters = find_clusters(towers.et, towers.tower_error, towers.fine_grain, config)
+        lanes = pack_output_frame(frame)
+        lanes.append(pack_cluster_lane(aligned.bunch, aligned.bc0_tag, clusters.count, clusters.words))
         tower_classes = classes(towers.et, config)
         high_interest = [c == CLASS_HIGH or e for c, e in zip(tower_classes, towers.tower_error)]
         self.frames.append(
@@ -344,13 +350,15 @@ class TriggerModel:
                 bunch=aligned.bunch,
                 bc0_tag=aligned.bc0_tag,
                 out_cycle=cycle + CAPTURE_TO_OUTPUT,
-                lanes=pack_output_frame(frame),
+                lanes=lanes,
                 frame=frame,
                 aligned=aligned,
                 halo=halo_out(high_interest),
                 classes=tower_classes,
                 timing_bunch=crossing.bunch,
                 towers=towers,
+                clusters=clusters,
+                config=config,
             )
         )
 
@@ -360,8 +368,8 @@ class TriggerModel:
         words = {}
         for frame in self.frames:
             for offset in range(8):
-                words[frame.out_cycle + offset] = (frame.lanes[0][offset], frame.lanes[1][offset], frame)
+                words[frame.out_cycle + offset] = tuple(lane[offset] for lane in frame.lanes) + (frame,)
         for cut in self.cut_cycles:
-            for cycle in [c for c, entry in words.items() if c >= cut and entry[2].capture < cut]:
+            for cycle in [c for c, entry in words.items() if c >= cut and entry[-1].capture < cut]:
                 del words[cycle]
         return words

@@ -2,11 +2,19 @@ import random
 
 import cocotb
 import numpy as np
-from scipy.signal import lfilter
+from scipy.signal import convolve2d, lfilter
 
 from gt_model.config import Segment, TriggerConfig
 from gt_model.crc import crc16, crc16_bitwise, crc16_words
-from gt_model.frames import OutputFrame, link_frame, pack_output_frame, unpack_output_frame
+from gt_model.cluster import find_clusters
+from gt_model.frames import (
+    OutputFrame,
+    link_frame,
+    pack_cluster_lane,
+    pack_output_frame,
+    unpack_cluster_lane,
+    unpack_output_frame,
+)
 from gt_model.lrx import LinkReceiver
 from gt_model.timing import BC0, RESYNC, Timing
 from gt_model.tpg import PrimitiveGenerator, compress
@@ -218,3 +226,76 @@ async def timing_bc0_checks(dut):
     assert causes == ["BC0_MISSING"], causes
     timing.step(cycle + 3, True, RESYNC, 64)
     assert not timing.out_of_sync and timing.phase == 0
+
+
+def reference_clusters(et, error, fine_grain, config):
+    """The cluster rules on whole 4 x 8 arrays, with the tile padded by zeros."""
+    grid = np.array(et, dtype=np.int64).reshape(4, 8)
+    padded = np.pad(grid, 1)
+
+    def moved(d_row, d_column):
+        return padded[1 + d_row:5 + d_row, 1 + d_column:9 + d_column]
+
+    seed = grid > config.clu_seed
+    for d_row, d_column in ((-1, -1), (-1, 0), (-1, 1), (0, -1)):
+        seed &= grid > moved(d_row, d_column)
+    for d_row, d_column in ((0, 1), (1, -1), (1, 0), (1, 1)):
+        seed &= grid >= moved(d_row, d_column)
+    box = np.ones((3, 3), dtype=np.int64)
+    total = convolve2d(grid, box, mode="same")
+    saturated = convolve2d((grid == 65535).astype(np.int64), box, mode="same") > 0
+    in_error = convolve2d(np.array(error, dtype=np.int64).reshape(4, 8), box, mode="same") > 0
+    # the 2 x 2 sum at (r, c) covers rows r - 1, r and columns c - 1, c
+    quads = convolve2d(np.pad(grid, 1), np.ones((2, 2), dtype=np.int64), mode="valid")
+    core = np.maximum.reduce([quads[0:4, 0:8], quads[0:4, 1:9], quads[1:5, 0:8], quads[1:5, 1:9]])
+    inner = np.zeros((4, 8), dtype=bool)
+    inner[1:3, 1:7] = True
+    isolated = inner & (256 * (total - core) < config.clu_iso_frac * total)
+    energy = np.where(saturated, 255, np.minimum(255, total >> config.clu_shift))
+    words = []
+    for index in np.flatnonzero(seed.ravel()):
+        row, column = divmod(int(index), 8)
+        words.append(int(index) << 11 | int(bool(fine_grain[index])) << 10 | int(isolated[row, column]) << 9
+                     | int(in_error[row, column]) << 8 | int(energy[row, column]))
+    return words
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def clusters_match_arrays(dut):
+    """The per-tower cluster loop against the same rules on whole arrays, on random and flat tiles."""
+    rng = np.random.default_rng(14)
+    counts = set()
+    for trial in range(3000):
+        config = TriggerConfig(clu_seed=int(rng.choice([0, rng.integers(0, 3000), 65535])),
+                               clu_shift=int(rng.integers(0, 16)), clu_iso_frac=int(rng.integers(0, 256)))
+        levels = rng.choice([4, 40, 4000, 65536])
+        et = rng.integers(0, levels, 32)
+        et[rng.random(32) < 0.3] = 0
+        if trial % 5 == 0:
+            et[rng.random(32) < 0.4] = 65535
+        if trial % 7 == 0:
+            et[:] = rng.integers(1, 3)
+        error = rng.random(32) < 0.05
+        fine_grain = rng.random(32) < 0.5
+        result = find_clusters([int(e) for e in et], list(error), list(fine_grain), config)
+        want = reference_clusters(et, error, fine_grain, config)
+        assert [c.word for c in result.candidates] == want, f"Et {et.tolist()}"
+        counts.add(result.count)
+    assert counts >= set(range(9)), f"seed counts {sorted(counts)}"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def cluster_lane_packing(dut):
+    rng = random.Random(15)
+    for _ in range(50):
+        count = rng.randint(0, 8)
+        positions = [rng.getrandbits(16) for _ in range(count)] + [0] * (8 - count)
+        bunch, bc0_tag = rng.getrandbits(12), rng.random() < 0.5
+        lane = pack_cluster_lane(bunch, bc0_tag, count, positions)
+        crc = crc16_bits(lane[:7], 32)
+        assert crc16_bitwise(crc, lane[7] >> 16, 16) == lane[7] & 0xFFFF
+        assert lane[0] == (bc0_tag << 31) | (bunch << 19) | count and lane[5] == lane[6] == 0
+        fields = unpack_cluster_lane(lane)
+        assert [c["tower"] << 11 | c["fine_grain"] << 10 | c["isolation"] << 9 | c["error"] << 8 | c["energy"]
+                for c in fields["candidates"]] == positions
+        assert fields["crc_ok"] and fields["count"] == count and not any(fields["reserved"])

@@ -4,7 +4,7 @@ from pathlib import Path
 
 from cocotb.triggers import FallingEdge
 
-from gt_model.frames import unpack_output_frame
+from gt_model.frames import unpack_cluster_lane, unpack_output_frame
 from gt_model.regs import REGS
 from gt_model.trigger import HALO_PORTS, Stimulus, TriggerModel
 from halo_bench import write_script
@@ -87,8 +87,8 @@ class TriggerEnv(TopEnv):
     def lanes(self):
         observed = {}
         for line in Path("tt_lanes.txt").read_text().splitlines():
-            cycle, valid, lane0, lane1 = line.split()
-            observed[int(cycle)] = (valid, lane0, lane1)
+            cycle, valid, *data = line.split()
+            observed[int(cycle)] = (valid, *data)
         return observed
 
     def halos(self):
@@ -109,6 +109,10 @@ class TriggerEnv(TopEnv):
 def describe(expected_lanes, observed_lanes):
     want = unpack_output_frame(expected_lanes)
     got = unpack_output_frame(observed_lanes)
+    for key, value in unpack_cluster_lane(expected_lanes[2]).items():
+        want[f"lane2 {key}"] = value
+    for key, value in unpack_cluster_lane(observed_lanes[2]).items():
+        got[f"lane2 {key}"] = value
     fields = []
     for key in want:
         if want[key] != got[key]:
@@ -126,16 +130,17 @@ def score_lanes(model, observed, first, last):
     expected = {c: e for c, e in model.expected_words().items() if first <= c <= last}
     failures = []
     frames = {}
-    for cycle, (lane0, lane1, frame) in expected.items():
+    for cycle, entry in expected.items():
+        frame = entry[-1]
         got = observed.get(cycle)
         if got is None or got[0] != "11":
             failures.append(f"cycle {cycle}: no output word {cycle - frame.out_cycle} of capture "
                             f"{frame.capture} (crossing {frame.xing}), valid {got[0] if got else '00'}")
             continue
-        if "x" in (got[1] + got[2]).lower():
-            failures.append(f"cycle {cycle}: unknown lane data {got[1]} {got[2]}")
+        if "x" in "".join(got[1:]).lower():
+            failures.append(f"cycle {cycle}: unknown lane data {' '.join(got[1:])}")
             continue
-        frames.setdefault(frame.capture, [frame, {}])[1][cycle - frame.out_cycle] = (int(got[1], 16), int(got[2], 16))
+        frames.setdefault(frame.capture, [frame, {}])[1][cycle - frame.out_cycle] = [int(d, 16) for d in got[1:]]
     for cycle in sorted(observed):
         if first <= cycle <= last and cycle not in expected:
             failures.append(f"cycle {cycle}: unexpected lane valid {observed[cycle][0]}")
@@ -144,7 +149,7 @@ def score_lanes(model, observed, first, last):
         if len(words) != 8:
             continue
         checked += 1
-        got = [[words[w][0] for w in range(8)], [words[w][1] for w in range(8)]]
+        got = [[words[w][lane] for w in range(8)] for lane in range(len(frame.lanes))]
         if got != frame.lanes:
             failures.append(f"capture {frame.capture} crossing {frame.xing} bunch {frame.bunch} "
                             f"(word 0 in cycle {frame.out_cycle}): {describe(frame.lanes, got)}")
