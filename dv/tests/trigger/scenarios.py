@@ -41,9 +41,17 @@ def random_thresholds(rng):
     return tuple(low), tuple(high)
 
 
+def random_cluster(rng):
+    """Seed threshold, energy shift and isolation fraction, mostly in the range that finds seeds."""
+    seed = rng.choice([0, rng.randint(1, 800), rng.randint(800, 6000), rng.randint(6000, 30000), 0xFFFF])
+    return dict(clu_seed=seed, clu_shift=rng.randint(0, 15), clu_iso_frac=rng.randint(0, 255))
+
+
 def random_config(rng, orbit_length, links, front_end_offset=2, capture_phase=2):
     low, high = random_thresholds(rng)
     tet_min = rng.randint(0, 150000)
+    # a stream of its own, so that the draws above and after the call keep their values
+    cluster = random_cluster(random.Random(tet_min * 31 + orbit_length))
     return TriggerConfig(
         orbit_len=orbit_length,
         capture_phase=capture_phase,
@@ -61,6 +69,7 @@ def random_config(rng, orbit_length, links, front_end_offset=2, capture_phase=2)
         tet_max=tet_min + rng.randint(0, 120000),
         srp_low=low,
         srp_high=high,
+        **cluster,
     )
 
 

@@ -20,7 +20,7 @@ def differing(model, other, first, last):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def mid_orbit_write_lands_at_bc0(dut):
-    """Taps, map, compression, delays and thresholds written mid-orbit switch on the BC0-tagged crossing."""
+    """Taps, map, compression, delays, thresholds and cluster settings written mid-orbit land at BC0."""
     seed = run_seed()
     rng = seeded(seed, 21)
     env = TriggerEnv(dut)
@@ -43,6 +43,9 @@ async def mid_orbit_write_lands_at_bc0(dut):
         srp_low=low,
         srp_high=high,
         delays=tuple(delays),
+        clu_seed=rng.randint(0, 3000),
+        clu_shift=rng.randint(0, 15),
+        clu_iso_frac=rng.randint(0, 255),
     )
     await configure(env, before, DirectConfig())
     source = PulseSource(seed + 100, occupancy=0.1, amplitude=(30, 6000))

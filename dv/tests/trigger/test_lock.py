@@ -5,6 +5,7 @@ from gt_model.crc import crc16_words
 from gt_model.regs import REGS
 from gt_model.stimulus import LinkSetup, PulseSource, random_links
 from gt_model.trigger import TriggerModel
+from lane_latency import check_latency
 from scenarios import run_seed, seeded
 from traffic import configure, finish, start_traffic
 from trigger_env import TriggerEnv
@@ -58,6 +59,7 @@ async def lock_from_power_up(dut):
     for link in range(32):
         await env.read_reg("TL_COUNT_A", link)
     model = await finish(env, traffic, dut._log)
+    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     first_good = {link: min(i for i, r in records(model, link).items() if not r.flag) for link in range(32)}
     dut._log.info("first clean aligned crossing per link: %s", sorted(set(first_good.values())))
@@ -100,6 +102,7 @@ async def single_bad_frame(dut):
         await env.read_reg("TL_COUNT_B", link)
     locked = await env.read_reg("LRX_LOCKED")
     model = await finish(env, traffic, dut._log)
+    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     restore = []
     for link, index, words in originals:
@@ -143,6 +146,7 @@ async def word_slip_relock(dut):
     counters = {link: await env.read_reg("TL_COUNT_A", link) for link in slipped}
     locked = await env.read_reg("LRX_LOCKED")
     model = await finish(env, traffic, dut._log)
+    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     latest = max(l.lag for l in links)
     for link in slipped:
@@ -190,6 +194,7 @@ async def unlock_and_relock(dut):
     await env.write(REGS.address("CMD"), REGS["CMD"].encode(COUNTER_CLEAR=1))
     cleared = [await env.read_reg("TL_COUNT_A", link) for link in (victim, other)]
     model = await finish(env, traffic, dut._log)
+    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     flags = link_flags(model, victim)
     latest = max(l.lag for l in links)

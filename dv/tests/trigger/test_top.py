@@ -2,6 +2,7 @@ import cocotb
 
 from gt_model.config import DirectConfig
 from gt_model.stimulus import PulseSource, random_links
+from lane_latency import check_latency
 from scenarios import run_seed, random_config, seeded
 from traffic import configure, finish, start_traffic
 from trigger_env import TriggerEnv
@@ -28,7 +29,7 @@ def measured_latencies(observed, model, last_words):
         if index not in frames:
             continue
         for start in (s for s in starts if last_word < s < last_word + 200):
-            lanes = [[int(observed[start + w][k + 1], 16) for w in range(8)] for k in range(2)]
+            lanes = [[int(observed[start + w][k + 1], 16) for w in range(8)] for k in range(3)]
             if lanes == frames[index].lanes:
                 figures[index] = start - last_word
                 break
@@ -83,8 +84,10 @@ async def random_traffic(dut):
                   sorted(traffic.halo_offsets))
     with open("latency.txt", "w") as handle:
         handle.write(f"latency {values} cycles measured on {len(figures)} crossings\n")
+    lane_failures = check_latency(env, traffic, model, dut._log)
     assert traffic.checked >= crossings - 8, f"only {traffic.checked} frames compared"
     assert not traffic.failures, f"{len(traffic.failures)} mismatches, first: {traffic.failures[0]}"
     assert values == [LATENCY], f"latency {values}"
+    assert not lane_failures, lane_failures
     assert len(figures) >= crossings - 8, f"latency measured on {len(figures)} crossings"
     assert len(model.frames) >= crossings - 4
