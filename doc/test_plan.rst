@@ -145,6 +145,53 @@ Trigger links and alignment
      - ``gt_bxa_cov.c_hist_run_end``
      - ``bxa_hist``, ``trigger_hist``
 
+Cluster finder
+--------------
+
+The cases are built from exact tower ``Et`` at the top level, and each test also checks that the
+model finds the seeds, isolation, error or energy that the case is about.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - equal neighbours, only the lower index a seed
+     - ``gt_clu_cov.c_equal_neighbours``
+     - ``trigger_cluster``
+   * - flat 2 x 2 plateau
+     - ``gt_clu_cov.c_flat_plateau``
+     - ``trigger_cluster``
+   * - eight seeds in one tile
+     - ``gt_clu_cov.c_eight_seeds``
+     - ``trigger_cluster``
+   * - seed on the tile edge
+     - ``gt_clu_cov.c_edge_seed``
+     - ``trigger_cluster``
+   * - seed on a tile corner
+     - ``gt_clu_cov.c_corner_seed``
+     - ``trigger_cluster``
+   * - corner hit that keeps its isolation
+     - ``gt_clu_cov.c_corner_hit_isolated``
+     - ``trigger_cluster``
+   * - local maximum at the seed threshold
+     - ``gt_clu_cov.c_seed_at_threshold``
+     - ``trigger_cluster``
+   * - seed one above the threshold
+     - ``gt_clu_cov.c_seed_above_threshold``
+     - ``trigger_cluster``
+   * - tower in error in a seed's 3 x 3
+     - ``gt_clu_cov.c_error_in_cluster``
+     - ``trigger_cluster``
+   * - saturated tower in a seed's 3 x 3
+     - ``gt_clu_cov.c_saturated_tower``
+     - ``trigger_cluster``
+   * - cluster settings changed at BC0
+     - ``gt_clu_cov.c_settings_change_at_bc0``
+     - ``trigger_cluster``, ``trigger_config``
+
 Selective readout
 -----------------
 
@@ -390,6 +437,12 @@ The targets and invariants below are checked on every run of the tests named, ra
      - Tests
    * - primitive latency of 32 cycles on every crossing, bad frames and unlocks included
      - ``trigger_top``, ``trigger_lock``
+   * - candidate latency of 32 cycles on lane 2 on every crossing, bad frames and unlocks included
+     - ``trigger_top``, ``trigger_lock``, ``trigger_cluster``
+   * - lane 2 bit for bit on every crossing against the model's candidates
+     - every ``trigger_*`` test on ``gt_trigger_tb``
+   * - cluster finder model against the same rules on whole arrays, every seed count from 0 to 8
+     - ``trigger_model``
    * - FIR against ``scipy.signal.lfilter`` and the peak offset
      - ``trigger_model``, ``tpg_unit``
    * - configuration applied at BC0 without splitting a crossing

@@ -43,6 +43,10 @@ TESTS += [
     dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
 ]
+TESTS += [
+    dict(name="trigger_cluster", toplevel="gt_trigger_tb", filelists=TOP, module="test_cluster",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
+]
 
 # the tests drive and read only the bench's own signals, so Verilator exposes no other module
 for entry in TESTS:
