@@ -60,7 +60,7 @@ Proofs
      - unbounded
      - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). Builders pass a decided slot once each, in ring order.
    * - ``evb_out``
-     - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus three cycles, which is at most 23 cycles.
+     - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus three cycles, which is at most 25 cycles.
      - ``gt_evb_out`` with blocks of 1 to 3 beats
      - unbounded
      - The descriptor type and number, the decision's reject bit and the block lengths stay until taken.
