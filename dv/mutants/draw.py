@@ -12,7 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-UNITS = ["tcd", "lrx", "bxa", "tpg", "tet", "srp", "ttx", "l1b", "rin", "evb", "csr"]
+UNITS = ["tcd", "lrx", "bxa", "tpg", "tet", "srp", "clu", "ttx", "l1b", "rin", "evb", "csr"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 NOTE = "# deliberate test bugs, each applied by dv/mutants/run.py to a copy of the tree\n"
 
@@ -44,6 +44,7 @@ DECLARATION = re.compile(
 )
 SKIPPED = re.compile(r"^(`|\.|#\()|\bgenvar\b|^(end|begin|else|end\s+else)(\s+begin)?\s*$")
 RESET_TEST = re.compile(r"^if\s*\(\s*!\s*rst_n\s*\)\s*(begin)?$")
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", re.MULTILINE)
 CONTROL_WORDS = {"state", "phase", "valid", "ready", "enable", "en", "push", "pop", "count", "cnt",
                  "ptr", "pointer", "head", "tail", "wrap", "flag", "flags", "full", "empty",
                  "busy", "stall", "pending", "active", "done", "start", "running", "strobe",
@@ -80,6 +81,17 @@ def code_lines(path):
         yield number, code.strip()
 
 
+def changed_lines(path, revision):
+    """Lines of the working-tree file added or changed since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    found = set()
+    for match in HUNK.finditer(diff):
+        start = int(match[1])
+        found.update(range(start, start + int(match[2] or 1)))
+    return found
+
+
 def fault(code):
     for pattern, replacement in FAULTS:
         if pattern.search(code):
@@ -92,10 +104,11 @@ def classify(code):
     return "control" if words & CONTROL_WORDS else "data"
 
 
-def eligible(unit):
-    """Candidate rows of one unit, keyed by class."""
+def eligible(unit, since=None):
+    """Candidate rows of one unit, keyed by class, only changed lines if since is given."""
     found = {"control": [], "data": []}
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        changed = changed_lines(path, since) if since else None
         in_declaration = False
         for number, code in code_lines(path):
             if not code:
@@ -104,6 +117,8 @@ def eligible(unit):
                 in_declaration = not code.endswith(";")
                 continue
             if SKIPPED.search(code) or RESET_TEST.search(code):
+                continue
+            if changed is not None and number not in changed:
                 continue
             new = fault(code)
             if new is None:
@@ -195,8 +210,8 @@ def write_table(table, rows):
         writer.writerows(rows)
 
 
-def draw(count, seed, taken, units, controls=None):
-    candidates = {unit: eligible(unit) for unit in units}
+def draw(count, seed, taken, units, controls=None, since=None):
+    candidates = {unit: eligible(unit, since) for unit in units}
     pools = {unit: {kind: [row for row in rows if not taken & {(row["file"], row["line"]),
                                                                (row["file"], row["old"])}]
                     for kind, rows in candidates[unit].items()}
@@ -216,6 +231,8 @@ def main():
     parser.add_argument("--seed", default="1", help="seed of the random stream given to shuf")
     parser.add_argument("--count", type=int, default=30, help="rows of the first draw")
     parser.add_argument("--add", type=int, metavar="N", help="append N rows to the table")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this git revision")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--dry-run", action="store_true", help="print the draw, write nothing")
     args = parser.parse_args()
@@ -234,7 +251,7 @@ def main():
         live = [row for row in rows if not row.get("status")]
         have = sum(row["class"] == "control" for row in live)
         controls = min(max((len(live) + count) // 2 - have, 0), count)
-    candidates, drawn = draw(count, args.seed, taken, units, controls)
+    candidates, drawn = draw(count, args.seed, taken, units, controls, args.changed_since)
 
     last = max((int(row["id"].lstrip("m")) for row in rows), default=0)
     for index, row in enumerate(drawn, last + 1):
