@@ -3,9 +3,9 @@ import heapq
 from dataclasses import dataclass, field
 
 from .fragments import (
-    CLOSE_OK, EMPTY, EVENT_MASK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST, NORMAL, PRIM_BAD, PRIM_SINGLE,
-    RECORD_STATUS, REJECTED, RENUMBERED, TYPE_NAMES, TriggerRecord, data_block, decide, describe, flag_block,
-    fragment, structure_errors, truncated, words_of,
+    CAND_BAD, CAND_SINGLE, CLOSE_OK, EMPTY, EVENT_MASK, FIRST_BLOCK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST,
+    MAX_CANDIDATES, NORMAL, PRIM_BAD, PRIM_SINGLE, RECORD_STATUS, REJECTED, RENUMBERED, TYPE_NAMES,
+    TriggerRecord, data_block, decide, describe, flag_block, fragment, structure_errors, truncated, words_of,
 )
 from .halo import selective_flags
 from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, ReadoutLink, Slot
@@ -18,6 +18,8 @@ L1A_FIFO_DEPTH = 64
 LB_DEPTH = 1024
 XING_MASK = 0xFFFF
 THROTTLE_BUSY = 2
+# status bits of the latency-buffer parts: primitive, flag, candidate
+PARTS = ((PRIM_SINGLE, PRIM_BAD), (FLAG_SINGLE, FLAG_BAD), (CAND_SINGLE, CAND_BAD))
 
 # cycles by which the design may decide or show something later or earlier than the model's
 # reference cycle
@@ -40,6 +42,7 @@ def record_of(frame, halo=None):
     errors = [int(bool(e)) for e in out.tower_error]
     on_time = halo.on_time if halo is not None else None
     missing = halo.missing_ports if halo is not None else ()
+    clusters = frame.clusters
     return TriggerRecord(
         cet=list(out.cet),
         fine_grain=[int(bool(f)) for f in out.fine_grain],
@@ -54,6 +57,8 @@ def record_of(frame, halo=None):
         flags=selective_flags(frame.classes, errors, on_time, missing),
         classes=list(frame.classes),
         halo_missing=halo.missing if halo is not None else 0,
+        count=clusters.count,
+        candidates=list(clusters.words),
     )
 
 
@@ -66,6 +71,9 @@ def with_status(record, status):
         result.classes = [0] * NUM_TOWERS
         result.tower_error = [0] * NUM_TOWERS
         result.halo_missing = 0
+    if status & CAND_BAD:
+        result.count = 0
+        result.candidates = [0] * MAX_CANDIDATES
     return result
 
 
@@ -100,6 +108,7 @@ class Event:
     crossing: object
     epoch: int
     record: TriggerRecord = None
+    stored: TriggerRecord = None
     slot: Slot = None
     beats: list = None
     decision: object = None
@@ -113,6 +122,7 @@ class Event:
     mark_either: bool = False
     alternative: list = None
     flushed_at: int = None
+    double: bool = False
 
     @property
     def name(self):
@@ -427,25 +437,23 @@ class ReadoutModel:
         status = 0
         if frame is None:
             record = TriggerRecord()
-            status = PRIM_BAD | FLAG_BAD
-            self.counters.l1b_stale += 2
+            status = PRIM_BAD | FLAG_BAD | CAND_BAD
+            self.counters.l1b_stale += len(PARTS)
             event.notes.append(f"record of crossing {tag} stale")
         else:
             record = record_of(frame, self.halos.get(frame.capture))
         stale = self.stale_overrides.get(event.ordinal, 0) & ~status
-        for bit in (PRIM_BAD, FLAG_BAD):
-            if stale & bit:
-                self.counters.l1b_stale += 1
-        status |= stale
         extra = self.status_overrides.get(event.ordinal, 0)
-        if extra & PRIM_SINGLE:
-            self.counters.l1b_single += 1
-        if extra & FLAG_SINGLE:
-            self.counters.l1b_single += 1
-        if extra & PRIM_BAD and not status & PRIM_BAD:
-            self.counters.l1b_double += 1
-        if extra & FLAG_BAD and not status & FLAG_BAD:
-            self.counters.l1b_double += 1
+        for single, bad in PARTS:
+            if stale & bad:
+                self.counters.l1b_stale += 1
+            if extra & single:
+                self.counters.l1b_single += 1
+            if extra & bad and not (status | stale) & bad:
+                self.counters.l1b_double += 1
+                event.double = True
+        status |= stale
+        event.stored = record
         event.record = with_status(record, status | extra)
         event.tag = tag
 
@@ -567,7 +575,7 @@ class ReadoutModel:
             event.expected_kind = REJECTED
             self._emit(event, REJECTED, crossing.bunch, crossing.orbit, status | decision.status)
             return
-        body = event.record.trigger_block() + flag_block(event.record, decision)
+        body = event.record.trigger_block() + flag_block(event.record, decision) + event.record.candidate_block()
         for builder in range(4):
             body += data_block(builder, results[8 * builder:8 * builder + 8])
         self._emit(event, NORMAL, crossing.bunch, crossing.orbit, status | decision.status, body)
@@ -575,9 +583,9 @@ class ReadoutModel:
     @staticmethod
     def _block_status(observed):
         """Close status of every link as an observed normal fragment shows it, or None."""
-        if observed is None or observed.kind != NORMAL or len(observed.beats) < 9:
+        if observed is None or observed.kind != NORMAL or len(observed.beats) < FIRST_BLOCK + 2:
             return None
-        status, position = [], 7
+        status, position = [], FIRST_BLOCK
         for _ in range(4):
             if position >= len(observed.beats) - 1:
                 return None

@@ -8,8 +8,15 @@ EVENT_MASK = 0xFFFFFF
 HEADER_MARKER = 0xF0
 TRAILER_MARKER = 0xF1
 BLOCK_MARKER = 0xB0
+CANDIDATE_MARKER = 0xC0
 TRIGGER_BEATS = 4
 FLAG_BEATS = 2
+CANDIDATE_BEATS = 2
+MAX_CANDIDATES = 8
+CANDIDATE_BLOCK = 1 + TRIGGER_BEATS + FLAG_BEATS
+FIRST_BLOCK = CANDIDATE_BLOCK + CANDIDATE_BEATS
+# format version of the layout with the candidate block
+VERSION = 1
 ENERGY_MAX = (1 << 28) - 1
 
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
@@ -21,7 +28,8 @@ CLOSE_OK, CLOSE_MISSING, CLOSE_TIMEOUT, CLOSE_ERROR = range(4)
 PRIM_SINGLE, PRIM_BAD, FLAG_SINGLE, FLAG_BAD = 0x1, 0x2, 0x4, 0x8
 FILTER_ENABLED, ABOVE_MIN, ABOVE_MAX, IN_WINDOW, INCOMPLETE = 0x10, 0x20, 0x40, 0x80, 0x100
 RENUMBERED = 0x200
-RECORD_STATUS = PRIM_SINGLE | PRIM_BAD | FLAG_SINGLE | FLAG_BAD
+CAND_SINGLE, CAND_BAD = 0x400, 0x800
+RECORD_STATUS = PRIM_SINGLE | PRIM_BAD | FLAG_SINGLE | FLAG_BAD | CAND_SINGLE | CAND_BAD
 
 
 def beat(words):
@@ -63,6 +71,8 @@ class TriggerRecord:
     flags: list = field(default_factory=lambda: [3] * NUM_TOWERS)
     classes: list = field(default_factory=lambda: [0] * NUM_TOWERS)
     halo_missing: int = 0
+    count: int = 0
+    candidates: list = field(default_factory=lambda: [0] * MAX_CANDIDATES)
     status: int = 0
 
     def trigger_block(self):
@@ -84,6 +94,16 @@ class TriggerRecord:
                 primitive.total & 0x1FFFFF,
             ]),
             beat([q & 0x7FFFF for q in primitive.quadrant]),
+        ]
+
+    def candidate_block(self):
+        if self.status & CAND_BAD:
+            count, candidates = 0, [0] * MAX_CANDIDATES
+        else:
+            count, candidates = self.count, list(self.candidates) + [0] * (MAX_CANDIDATES - len(self.candidates))
+        return [
+            beat([(CANDIDATE_MARKER << 24) | (count & 0xF), 0, 0, 0]),
+            beat([pack_fields(candidates[2 * k:2 * k + 2], 16) for k in range(4)]),
         ]
 
 
@@ -184,10 +204,10 @@ def flag_block(record, decision):
     ]
 
 
-def header_beat(event, kind, bunch, orbit, status, length):
+def header_beat(event, kind, bunch, orbit, status, length, version=VERSION):
     return beat([
         (HEADER_MARKER << 24) | (event & EVENT_MASK),
-        (kind << 29) | (bunch & 0xFFF),
+        (kind << 29) | ((version & 0xF) << 25) | (bunch & 0xFFF),
         orbit & 0xFFFFFFFF,
         ((status & 0xFFFF) << 16) | (length & 0xFFFF),
     ])
@@ -198,9 +218,9 @@ def trailer_beat(beats_before, truncated=False):
     return beat([crc32_beats(beats_before), (TRAILER_MARKER << 24) | length, int(bool(truncated)), 0])
 
 
-def fragment(event, kind, bunch=0, orbit=0, status=0, body=()):
+def fragment(event, kind, bunch=0, orbit=0, status=0, body=(), version=VERSION):
     length = 2 + len(body)
-    beats = [header_beat(event, kind, bunch, orbit, status, length)] + list(body)
+    beats = [header_beat(event, kind, bunch, orbit, status, length, version)] + list(body)
     return beats + [trailer_beat(beats)]
 
 
@@ -234,6 +254,10 @@ class Fragment:
     @property
     def kind(self):
         return self.header[1] >> 29
+
+    @property
+    def version(self):
+        return (self.header[1] >> 25) & 0xF
 
     @property
     def bunch(self):
@@ -291,7 +315,9 @@ def structure_errors(frag):
         errors.append(f"trailer CRC {tail[0]:#010x}, zlib.crc32 gives {crc32_beats(frag.beats[:-1]):#010x}")
     if tail[2] & ~1 or tail[3]:
         errors.append("trailer words 2 and 3 carry other bits")
-    if (head[1] >> 12) & 0x1FFFF or head[3] >> 26:
+    if (head[1] >> 25) & 0xF != VERSION:
+        errors.append(f"header version {(head[1] >> 25) & 0xF}")
+    if (head[1] >> 12) & 0x1FFF or head[3] >> 28:
         errors.append("header reserved bits set")
     return errors
 
@@ -319,6 +345,7 @@ def _beat_names(beats):
         return ["header", "trailer"]
     names = ["header"] + [f"trigger beat {i}" for i in range(TRIGGER_BEATS)]
     names += [f"flag beat {i}" for i in range(FLAG_BEATS)]
+    names += [f"candidate beat {i}" for i in range(CANDIDATE_BEATS)]
     rest = len(beats) - len(names) - 1
     position = len(names)
     builder = 0

@@ -18,7 +18,8 @@ STATUS_FLAG_BAD = 0x8
 CLASS_MEDIUM, CLASS_HIGH = 1, 2
 MODES_SELECTIVE = (2, 3)
 FLAG_BLOCK = 5
-FIRST_BLOCK = 7
+# first data-block beat by header format version: version 1 adds the 2-beat candidate block
+FIRST_BLOCK = {0: 7, 1: 9}
 
 PORT_NAMES = ("n", "ne", "e", "se", "s", "sw", "w", "nw")
 PORT_POSITIONS = (
@@ -90,10 +91,10 @@ def peaks_of(body):
     return peaks
 
 
-def parse_blocks(words):
+def parse_blocks(words, first_block):
     """Per tower (link status, kept mask), or a text when the blocks do not parse."""
     towers = {}
-    position = 4 * FIRST_BLOCK
+    position = 4 * first_block
     for builder in range(4):
         if position >= len(words):
             return f"block {builder} missing"
@@ -223,7 +224,11 @@ class MinimalReadoutCheck:
                 reasons[other].append(f"halo {port} bit {bit}")
                 halo_towers.add(other)
 
-        towers = parse_blocks(words)
+        version = (words[1] >> 25) & 0xF
+        if version not in FIRST_BLOCK:
+            result.failures.append(f"invariant: {name}: unknown format version {version}")
+            return
+        towers = parse_blocks(words, FIRST_BLOCK[version])
         if isinstance(towers, str):
             result.failures.append(f"invariant: {name}: {towers}")
             return

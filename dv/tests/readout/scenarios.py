@@ -1,6 +1,6 @@
 import cocotb
 
-from gt_model.fragments import TYPE_NAMES
+from gt_model.fragments import CANDIDATE_BLOCK, NORMAL, TYPE_NAMES, VERSION, words_of
 from gt_model.showers import ShowerSource
 from gt_model.timing import L1A, RESYNC
 from harness import Run, Setup, configure, read_counters, run_seed
@@ -66,9 +66,18 @@ def start_sink_schedule(run, steps):
     return cocotb.start_soon(sink_schedule(run.env, steps))
 
 
+def candidate_events(run):
+    """Events whose normal fragment was seen with a candidate count above zero."""
+    return [e for e in run.model.events
+            if e.observed is not None and e.observed.kind == NORMAL and e.observed.version == VERSION
+            and len(e.observed.beats) > CANDIDATE_BLOCK + 1
+            and words_of(e.observed.beats[CANDIDATE_BLOCK])[0] & 0xF]
+
+
 def summary(run):
     kinds = ", ".join(f"{count} {TYPE_NAMES[kind]}" for kind, count in sorted(run.kinds().items()))
-    return f"{len(run.model.events)} L1As: {kinds}; {run.model.checked} fragments compared"
+    return (f"{len(run.model.events)} L1As: {kinds}; {run.model.checked} fragments compared, "
+            f"{len(candidate_events(run))} with candidates")
 
 
 async def check_counters(run, **options):
@@ -78,4 +87,4 @@ async def check_counters(run, **options):
     return failures
 
 
-__all__ = ["Setup", "traffic_run", "summary", "check_counters", "L1A"]
+__all__ = ["Setup", "traffic_run", "summary", "candidate_events", "check_counters", "L1A"]

@@ -9,7 +9,7 @@ from gt_model.showers import PEDESTAL, SHAPE, ShowerSource
 from gt_model.timing import CYCLES_PER_XING, L1A
 from halo_bench import HaloScript, compare_halo_registers, read_halo_registers
 from harness import Setup, run_seed
-from invariant import packets_of, peaks_of
+from invariant import FIRST_BLOCK, packets_of, peaks_of
 from plan import poisson_crossings, seeded
 from scenarios import check_counters, summary, traffic_run
 
@@ -120,7 +120,7 @@ def event_reading(run, capture_index):
 def kept_gap_channels(run, event, tower):
     """Channels of a tower kept in an event's fragment whose peak lies between the two thresholds."""
     words = [(b >> (32 * k)) & 0xFFFFFFFF for b in event.observed.beats for k in range(4)]
-    position_ = 4 * 7
+    position_ = 4 * FIRST_BLOCK[event.observed.version]
     for _ in range(tower // 8):
         position_ += 4 * ((words[position_] >> 16) & 0xFF)
     mask = words[position_ + 1 + tower % 8] & 0x1FFFFFF

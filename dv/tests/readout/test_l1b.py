@@ -1,7 +1,7 @@
 import cocotb
 
 from gt_model.fragments import (
-    CLOSE_OK, FLAG_BAD, FLAG_SINGLE, NORMAL, PRIM_BAD, PRIM_SINGLE, describe, words_of,
+    CAND_BAD, CLOSE_OK, FIRST_BLOCK, FLAG_BAD, FLAG_SINGLE, NORMAL, PRIM_BAD, PRIM_SINGLE, describe, words_of,
 )
 from gt_model.readout import FLAG_FORCED
 from gt_model.regs import REGS
@@ -15,7 +15,8 @@ XING = 8
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def stale_rows_after_reset(dut):
-    """L1As soon after reset with the longest latency read unwritten rows: forced flags, marked events."""
+    """L1As soon after reset with the longest latency read unwritten rows: forced flags, no candidates,
+    marked events."""
     latency = 960
 
     def commands(plan, rng):
@@ -33,11 +34,13 @@ async def stale_rows_after_reset(dut):
     dut._log.info("%s; %d stale, %d with a written record", summary(run), len(stale), len(fresh))
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
     assert len(stale) >= 8 and len(fresh) >= 3
+    every_part = PRIM_BAD | FLAG_BAD | CAND_BAD
     for event in stale:
         status = event.observed.status
-        assert status & (PRIM_BAD | FLAG_BAD) == PRIM_BAD | FLAG_BAD, f"{event.name}: status {status:#x}"
-        assert event.record.flags == [FLAG_FORCED] * 32
-    assert await run.env.read_field("L1B_STALE", "COUNT") == 2 * len(stale)
+        assert status & every_part == every_part, f"{event.name}: status {status:#x}"
+        assert event.record.flags == [FLAG_FORCED] * 32 and event.record.count == 0
+    assert any(e.record.count for e in fresh), "no written record held a candidate"
+    assert await run.env.read_field("L1B_STALE", "COUNT") == 3 * len(stale)
 
 
 def inject(target, first, second, link=0):
@@ -146,7 +149,7 @@ def entry_differences(event, link):
     if len(expected) != len(seen):
         return f"{event.name}: {len(seen)} beats, expected {len(expected)}"
     builder, column = divmod(link, 8)
-    position = 7
+    position = FIRST_BLOCK
     for b in range(builder):
         position += (words_of(expected[position])[0] >> 16) & 0xFF
     words_expected = [w for beat in expected[position:] for w in words_of(beat)]
@@ -193,7 +196,7 @@ async def deadline_lowered_under_traffic(dut):
     dut._log.info("flag part stale for tags %s, deadline lowered in crossing %d", tags, change)
     assert len(hits) == old - new, f"{len(hits)} events with a stale flag part, expected {old - new}"
     assert tags == list(range(tags[0], tags[0] + len(tags))), "stale flag parts are not consecutive"
-    assert all(not e.observed.status & PRIM_BAD for e in hits)
+    assert all(not e.observed.status & (PRIM_BAD | CAND_BAD) for e in hits)
     run.stale_overrides = {e.ordinal: FLAG_BAD for e in hits}
     run.score()
     failures = run.failures + await check_counters(run)

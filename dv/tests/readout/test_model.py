@@ -7,9 +7,9 @@ import cocotb
 from gt_model.crc import crc16_bitwise
 from gt_model.events import LatencyBuffer, ReadoutModel, srp_flags
 from gt_model.fragments import (
-    CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, EMPTY, FLAG_BAD, FLUSHED, Fragment, LOST, NORMAL,
-    PRIM_BAD, REJECTED, TriggerRecord, crc32_beats, data_block, decide, flag_block, fragment, structure_errors,
-    truncated, words_of, LinkResult,
+    CAND_BAD, CAND_SINGLE, CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, EMPTY, FLAG_BAD, FLAG_SINGLE,
+    FLUSHED, Fragment, LOST, NORMAL, PRIM_BAD, PRIM_SINGLE, REJECTED, RENUMBERED, TriggerRecord, crc32_beats,
+    data_block, decide, flag_block, fragment, structure_errors, truncated, words_of, LinkResult,
 )
 from gt_model.frames import OutputFrame
 from gt_model.halo import PORTS as HALO_PORT_NAMES, HaloInputs, HaloWord, selective_flags
@@ -78,7 +78,18 @@ async def fragment_layout(dut):
     """Header, trailer and data block fields at their specified bit positions."""
     beats = fragment(0x123456, EMPTY, 0xABC, 0xDEADBEEF, 0x1F3, [])
     head, tail = words_of(beats[0]), words_of(beats[1])
-    assert head == [0xF0123456, (1 << 29) | 0xABC, 0xDEADBEEF, (0x1F3 << 16) | 2]
+    assert head == [0xF0123456, (1 << 29) | (1 << 25) | 0xABC, 0xDEADBEEF, (0x1F3 << 16) | 2]
+    assert Fragment(beats).version == 1 and Fragment(beats).kind == EMPTY and not structure_errors(Fragment(beats))
+    assert (CAND_SINGLE, CAND_BAD, RENUMBERED) == (1 << 10, 1 << 11, 1 << 9)
+    old = fragment(5, NORMAL, 1, 2, 0, [], version=0)
+    assert words_of(old[0])[1] == 1 and structure_errors(Fragment(old)) == ["header version 0"]
+    for word, value in ((1, 1 << 12), (1, 1 << 24), (3, 1 << 28), (3, 1 << 31)):
+        words = words_of(beats[0])
+        words[word] |= value
+        changed = [sum(w << (32 * k) for k, w in enumerate(words))]
+        assert "header reserved bits set" in structure_errors(Fragment(changed + [beats[1]])), (word, value)
+    for bit in (CAND_SINGLE, CAND_BAD):
+        assert not structure_errors(Fragment(fragment(1, EMPTY, 0, 0, bit)))
     assert tail[1] == 0xF1000002 and tail[2] == 0 and tail[3] == 0
     assert tail[0] == zlib.crc32(beats[0].to_bytes(16, "little"))
     cut = truncated(fragment(7, NORMAL, body=[1, 2, 3]), 2)
@@ -108,6 +119,23 @@ async def fragment_layout(dut):
     assert record.trigger_block() == [0, 0, 2 << 32, 0], "the tower-error word comes from the flag part"
     record.status = PRIM_BAD | FLAG_BAD
     assert record.trigger_block() == [0, 0, 0, 0]
+
+    # candidate block: marker and count, then two 16-bit positions to a word, even one low
+    record = TriggerRecord(count=3, candidates=[0x1234, 0xABCD, 0x5678] + [0] * 5)
+    block = record.candidate_block()
+    assert len(block) == 2
+    assert words_of(block[0]) == [0xC0000003, 0, 0, 0]
+    assert words_of(block[1]) == [0xABCD1234, 0x5678, 0, 0]
+    full = TriggerRecord(count=8, candidates=[0x1000 * k + k for k in range(1, 9)])
+    assert words_of(full.candidate_block()[0])[0] == 0xC0000008
+    assert words_of(full.candidate_block()[1]) == [0x20021001, 0x40043003, 0x60065005, 0x80087007]
+    flags_before = flag_block(full, decide([], 0, 0, 0, 1, 0))
+    for status in (CAND_BAD, CAND_BAD | CAND_SINGLE):
+        full.status = status
+        assert full.candidate_block() == [0xC0000000, 0], "a bad candidate part gives count 0 and zeros"
+        assert flag_block(full, decide([], 0, 0, 0, 1, 0)) == flags_before
+    full.status = CAND_SINGLE
+    assert words_of(full.candidate_block()[0])[0] == 0xC0000008, "a corrected part keeps its candidates"
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -205,8 +233,10 @@ def fake_frame(capture, xing, bunch, high_tower=None):
     out = OutputFrame(bunch=bunch, bc0_tag=bunch == 0, cet=[xing & 0xFF] * 32, fine_grain=[0] * 32,
                       tower_error=[0] * 32, quadrant=[1, 2, 3, 4], total=10, above_min=True, above_max=False,
                       in_window=True)
+    count = xing % 9
+    words = [((4 * k + 1) << 11) | ((xing + k) & 0xFF) for k in range(count)] + [0] * (8 - count)
     return SimpleNamespace(capture=capture, xing=xing, bunch=bunch, bc0_tag=bunch == 0, frame=out,
-                           classes=classes)
+                           classes=classes, clusters=SimpleNamespace(count=count, words=words))
 
 
 def timeline(commands, count):
@@ -253,9 +283,14 @@ async def events_and_overflow(dut):
     early = ReadoutModel(crossings, frames, RegisterTimeline([ApbAccess(900, True, 0x0400, 30)], [], [(0, 10)]),
                          [dict() for _ in range(32)], resets=[(0, 10)], end=5000).run()
     first = early.events[0]
-    assert first.record.status == PRIM_BAD | FLAG_BAD and first.record.flags == [FLAG_FORCED] * 32
+    assert first.record.status == PRIM_BAD | FLAG_BAD | CAND_BAD and first.record.flags == [FLAG_FORCED] * 32
+    assert first.record.count == 0 and first.record.candidates == [0] * 8
     later = [e for e in early.events if e.crossing.xing >= 31][0]
     assert later.record.status == 0 and later.record.cet[0] == later.crossing.xing - 30
+    tag = later.crossing.xing - 30
+    assert later.record.count == tag % 9 and later.record.candidates[0] == ((1 << 11) | tag if tag % 9 else 0)
+    stale = [e for e in early.events if e.record is not None and e.record.status]
+    assert stale and early.counters.l1b_stale == 3 * len(stale), "a stale row counts once per part"
 
     # a sent stream: every fragment whole, each L1A normal, ECR restarts numbering
     commands = {10: L1A, 14: L1A, 18: ECR | L1A, 22: L1A}
@@ -267,6 +302,42 @@ async def events_and_overflow(dut):
     assert srp_flags([0] * 32, [0] * 31 + [1])[22:24] == [FLAG_FORCED, FLAG_FORCED]
     buffer = LatencyBuffer(frames)
     assert buffer.read(5, 2000, 0).xing == 5 and buffer.read(5, 2000, 1500) is None
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def candidate_part_status(dut):
+    """Candidate-part single, double and stale errors: counters, header bits, zeroed candidates and
+    unchanged flags, beside errors of the other parts."""
+    commands = {i: L1A for i in range(40, 52)}
+    crossings, frames = timeline(commands, 200)
+    registers = RegisterTimeline([ApbAccess(900, True, REGS.address("L1B_LATENCY"), 10)], [], [(0, 10)])
+    overrides = {1: CAND_BAD | PRIM_SINGLE, 8: CAND_SINGLE, 9: CAND_BAD, 10: CAND_SINGLE | FLAG_SINGLE}
+    stale = {2: CAND_BAD, 11: CAND_BAD | FLAG_BAD}
+    model = ReadoutModel(crossings, frames, registers, [dict() for _ in range(32)], resets=[(0, 10)],
+                         status_overrides=overrides, stale_overrides=stale, end=3000).run()
+    events = model.events
+    # no packets arrive, so slots stay open: eight normal events, then empty ones
+    assert [e.kind for e in events] == [NORMAL] * 8 + [EMPTY] * 4
+    assert model.counters.l1b_single == 4 and model.counters.l1b_double == 2 and model.counters.l1b_stale == 3
+    for event in events:
+        tag = event.crossing.xing - 10
+        assert event.stored.count == tag % 9 and event.stored.flags != [FLAG_FORCED] * 32
+        bad = event.record.status & CAND_BAD
+        assert event.record.count == (0 if bad else tag % 9), event.name
+        assert event.record.candidates == ([0] * 8 if bad else event.stored.candidates)
+        forced = event.record.status & FLAG_BAD
+        assert event.record.flags == ([FLAG_FORCED] * 32 if forced else event.stored.flags), event.name
+    assert [e.record.status for e in events[8:]] == [CAND_SINGLE, CAND_BAD, CAND_SINGLE | FLAG_SINGLE,
+                                                      CAND_BAD | FLAG_BAD]
+    # every link times out, so the normal fragments are whole too
+    for event in events:
+        assert event.beats is not None, event.name
+        assert (words_of(event.beats[0])[3] >> 16) & 0xC0F == event.record.status, event.name
+        if event.kind == NORMAL:
+            assert event.beats[7:9] == event.record.candidate_block()
+            assert words_of(event.beats[7])[0] == 0xC0000000 | event.record.count
+            assert event.beats[5:7] == flag_block(event.record, event.decision)
+    assert words_of(events[1].beats[7])[0] == 0xC0000000 and events[1].stored.count > 0
 
 
 def halo_frames(count, orbit_length, first_bunch=0, start=1000):
@@ -325,7 +396,7 @@ async def halo_lookup_rules(dut):
 class InvariantRun:
     """The parts of a run that the readout invariant check reads, for one L1A."""
 
-    def __init__(self, kept, flags, classes, halo=(), enable=0xFF, gap=None):
+    def __init__(self, kept, flags, classes, halo=(), enable=0xFF, gap=None, version=1, candidates=True):
         self.since = 0
         self.l1a = Crossing(400, 50, 9, 3, L1A)
         latency = 20
@@ -350,11 +421,14 @@ class InvariantRun:
                             for port, bits in halo], [])
         results = [LinkResult(CLOSE_OK, flags[t], sorted(kept.get(t, ())),
                               {c: samples[t][c] for c in kept.get(t, ())}) for t in range(32)]
-        record = TriggerRecord(flags=flags, classes=classes, bunch=record_bunch)
+        record = TriggerRecord(flags=flags, classes=classes, bunch=record_bunch, count=2,
+                               candidates=[0xB123, 0xB0B0] + [0] * 6)
         body = record.trigger_block() + flag_block(record, decide(results, 0, 0, 0, 1 << 27, 0))
+        if candidates:
+            body += record.candidate_block()
         for builder in range(4):
             body += data_block(builder, results[8 * builder:8 * builder + 8])
-        beats = fragment(7, NORMAL, self.l1a.bunch, self.l1a.orbit, 0, body)
+        beats = fragment(7, NORMAL, self.l1a.bunch, self.l1a.orbit, 0, body, version=version)
         self.fragments = [Fragment(beats, first_valid=700, first_taken=700, last_taken=700 + len(beats))]
 
     def resets(self):
@@ -383,6 +457,19 @@ async def invariant_catches_suppression(dut):
     assert result.halo_towers == 3
     disabled = InvariantRun({}, low, [0] * 32, halo=halo, enable=0x7F & ~(1 << 4), gap={26: 3})
     assert not check_minimal_readout(disabled).failures, "a disabled port protects nothing"
+
+    # blocks are found by the header's format version: version 0 has no candidate block
+    old = InvariantRun({}, flags, medium, gap={10: 5}, version=0, candidates=False)
+    result = check_minimal_readout(old)
+    assert len(result.failures) == 1 and "tower 10 (medium" in result.failures[0], result.failures
+    assert not check_minimal_readout(InvariantRun({10: [5]}, flags, medium, gap={10: 5}, version=0,
+                                                  candidates=False)).failures
+    for version, candidates in ((1, False), (0, True)):
+        result = check_minimal_readout(InvariantRun({10: [5]}, flags, medium, version=version,
+                                                    candidates=candidates))
+        assert len(result.failures) == 1 and "block 0 header" in result.failures[0], result.failures
+    result = check_minimal_readout(InvariantRun({10: [5]}, flags, medium, version=2))
+    assert len(result.failures) == 1 and "unknown format version 2" in result.failures[0], result.failures
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def run_queue_and_throttle_levels(dut):
     """Run queue joins and merges with their numbers and marks, the deferred ECR, and level hysteresis."""

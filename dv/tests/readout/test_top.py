@@ -2,7 +2,7 @@ import cocotb
 
 from gt_model.fragments import NORMAL
 from harness import Setup
-from scenarios import check_counters, summary, traffic_run
+from scenarios import candidate_events, check_counters, summary, traffic_run
 
 ORBIT = 128
 
@@ -34,6 +34,10 @@ async def bit_exact(dut, mode, salt):
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
     assert model.checked == len(model.events) >= 10
     assert all(e.expected_kind == NORMAL for e in model.events), "light traffic gives only normal events"
+    # showers and medium marks are seeds above the default seed threshold
+    carrying = candidate_events(run)
+    assert len(carrying) >= len(model.events) // 4, f"{len(carrying)} fragments carry candidates"
+    assert all(e.record.count == e.stored.count for e in carrying)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
