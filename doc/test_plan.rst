@@ -251,7 +251,8 @@ Latency buffer and derandomizers
 --------------------------------
 
 Each SECDED memory is read with a corrected single error and with a double error. The latency
-buffer is also read at rows that are stale or were never written.
+buffer is also read at rows that are stale or were never written, and each of its three parts is
+marked on its own.
 
 .. list-table::
    :header-rows: 1
@@ -449,6 +450,14 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``trigger_config``, ``tpg_unit``, ``tet_smoke``, ``srp_smoke``
    * - one fragment per L1A, in order, with consecutive event numbers, every beat against the model
      - every ``readout_*`` test
+   * - format version 1 in every fragment header, and the candidate block of every normal fragment
+       against the model's candidates of the record's crossing
+     - every ``readout_*`` test
+   * - a bad candidate part gives count 0 and zero positions, sets header status bit 11 and changes
+       no flag, and a corrected one sets bit 10 and keeps its candidates
+     - ``readout_candidates``
+   * - the spy buffer holds the whole spied fragment, candidate block included
+     - ``readout_candidates``
    * - throughput at 1 MHz with 25% backpressure, the stress case and suppression off
      - ``readout_throughput_*``
    * - first correct fragment within 64 crossings of a resync from FULL
