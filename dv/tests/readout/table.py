@@ -30,7 +30,7 @@ TESTS += [
     top("readout_resync", "test_resync"),
     top("readout_l1b", "test_l1b"),
     top("readout_l1b_two_state", "test_l1b", seeds=[2], two_state="gt_top"),
-    top("readout_candidates", "test_candidates"),
+    top("readout_candidates", "test_candidates", seeds=[1, 2]),
 ]
 TESTS += [
     top("readout_runs", "test_runs"),

@@ -199,4 +199,5 @@ async def candidate_parts(dut):
 
 
 def plan_index(plan, event):
-    return (event.cycle - plan.first) // CYCLES_PER_XING
+    """The planned crossing of an L1A, found by its crossing's start cycle."""
+    return next(l1a.index for l1a in plan.l1as if l1a.cycle == event.cycle)
