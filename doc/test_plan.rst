@@ -45,6 +45,12 @@ The points are the states and the transitions that the specification's causes pr
 rising and falling through the warning and busy levels, a lost L1A, out-of-sync raised in ready and
 in full, and the resync that clears both.
 
+The latency buffer reports a lost L1A after the unit has broadcast it, so the loss of an L1A whose
+strobe comes just before a resync strobe is reported in the resync cycle or the cycle after. That
+loss belongs to the sequence before the resync and must leave FULL clear. ``tcd_full_cause`` places
+the resync strobe by the unit's own broadcast and by the loss report rather than by a fixed cycle
+count, so it reaches both cycles whatever the depth of the pipeline.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 38 28
@@ -109,6 +115,12 @@ in full, and the resync that clears both.
    * - missing strobe
      - ``gt_tcd_cov.c_strobe_missing``
      - ``trigger_timing``
+   * - loss of an L1A before a resync, reported in the resync strobe cycle
+     - ``gt_tcd_cov.c_lost_reported_in_resync``
+     - ``tcd_full_cause``
+   * - loss of an L1A before a resync, reported in the cycle after the resync strobe
+     - ``gt_tcd_cov.c_lost_reported_after_resync``
+     - ``tcd_full_cause``
 
 Trigger links and alignment
 ---------------------------

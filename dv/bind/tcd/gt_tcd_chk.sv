@@ -101,12 +101,6 @@ module gt_tcd_chk
   assert property ((|tcd_csr_oos_cause) |-> tcd_throttle == THROTTLE_OUT_OF_SYNC)
   else $error("out-of-sync cause without the out-of-sync state");
 
-  // a loss or a run queue at its limit is FULL in the next cycle, whatever the levels
-  full_at_once_a :
-  assert property ((l1b_tcd_lost || l1b_tcd_runs_full) |=>
-      tcd_throttle inside {THROTTLE_FULL, THROTTLE_OUT_OF_SYNC})
-  else $error("lost L1A or full run queue without the full state");
-
   // Losses and out-of-sync causes since the last resync strobe. A loss shows
   // two cycles after its L1A strobe, so one within two cycles of a resync
   // belongs to an L1A before it. A cause shows one cycle late on its port.
@@ -145,6 +139,13 @@ module gt_tcd_chk
       runs_full_q <= l1b_tcd_runs_full;
     end
   end
+
+  // a loss of the sequence in progress or a run queue at its limit is FULL in the next cycle,
+  // whatever the levels
+  full_at_once_a :
+  assert property ((l1b_tcd_lost && !resync_strobe_q && !resync_strobe) || l1b_tcd_runs_full
+                   |=> tcd_throttle inside {THROTTLE_FULL, THROTTLE_OUT_OF_SYNC})
+  else $error("lost L1A or full run queue without the full state");
 
   // a full run queue alone may let FULL go when it drains
   full_holds_a :

@@ -4,6 +4,5 @@ TESTS = [
     dict(name="tcd_smoke", toplevel="gt_tcd", filelists=TCD, module="test_tcd", seeds=[1, 2]),
     dict(name="tcd_two_state", toplevel="gt_tcd", filelists=TCD, module="test_tcd", seeds=[3],
          two_state="gt_tcd"),
-    # seed 2 puts a resync strobe right after the strobe of a lost L1A
-    dict(name="tcd_full_cause", toplevel="gt_tcd", filelists=TCD, module="test_tcd", seeds=[2]),
+    dict(name="tcd_full_cause", toplevel="gt_tcd", filelists=TCD, module="test_full_cause"),
 ]

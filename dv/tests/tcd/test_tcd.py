@@ -6,6 +6,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 L1A, BC0, RESYNC, ECR = 1, 2, 4, 8
 READY, WARNING, BUSY, FULL, OUT_OF_SYNC = range(5)
+L1A_FIFO_DEPTH = 64
 
 # packed layouts, most significant field first
 TIMING = [("running", 1), ("xing_start", 1), ("phase", 3), ("bunch", 12), ("orbit", 32),
@@ -43,10 +44,17 @@ class TimingModel:
         self.causes = set()
         self.throttle = READY
         self.apply = False
+        # sequences since reset, one more at every resync strobe
+        self.sequence = 0
+        self.timing_sequence = 0
 
-    def cycle(self, strobe, cmd, orbit_len, levels, warn, busy, hyst, lost, runs_full=0):
+    def cycle(self, strobe, cmd, orbit_len, levels, warn, busy, hyst, lost, runs_full=0,
+              lost_sequence=None):
+        """One cycle. A lost report names the sequence of its L1A, None for the sequence in progress."""
         length = min(max(orbit_len, 64), 4096)
         resync = strobe and bool(cmd & RESYNC)
+        if resync:
+            self.sequence += 1
         causes = set()
         begins = first = False
         if strobe and not self.running:
@@ -91,10 +99,11 @@ class TimingModel:
         self.port_phase = (self.port_phase + 1) % 8 if self.running else 0
         timing["phase"] = self.port_phase
 
-        # throttle, sticky states cleared by resync
+        # throttle, sticky states cleared by resync, FULL only by a loss of the sequence in progress
         if resync:
             self.full = self.oos = False
-        self.full |= bool(lost)
+        if lost and lost_sequence in (None, self.sequence):
+            self.full = True
         self.oos |= bool(causes)
         over = lambda limit: any(levels[k] >= limit[k] for k in levels)
         near = lambda limit: any(levels[k] + hyst[k] >= limit[k] for k in levels)
@@ -111,6 +120,7 @@ class TimingModel:
         else:
             self.throttle = READY
         self.timing = timing
+        self.timing_sequence = self.sequence
         self.causes = causes
 
 
@@ -126,6 +136,14 @@ class Bench:
         self.levels = dict(slots=0, l1a_fifo=0, block_beats=0)
         self.cycle_count = 0
         self.seen = []
+        # cycles with a lost report, in step with seen
+        self.reported = []
+        self.reset_buffer()
+
+    def reset_buffer(self):
+        # latency buffer side: lost since its last resync, and the report due in the next cycle
+        self.buffer_lost = False
+        self.lost_report = None
 
     async def reset(self):
         dut = self.dut
@@ -153,15 +171,30 @@ class Bench:
         self.dut.l1b_tcd_fifo_count.value = self.levels["l1a_fifo"]
         self.dut.evb_tcd_occupancy.value = self.levels["block_beats"]
 
+    def classify(self):
+        """Latency buffer: an L1A of the broadcast is lost while the L1A FIFO is full or after a
+        loss since the last resync, and the loss is reported in the next cycle."""
+        broadcast = unpack(TIMING, int(self.dut.tcd_timing.value))
+        if broadcast["resync"]:
+            self.buffer_lost = False
+        full = not broadcast["resync"] and self.levels["l1a_fifo"] >= L1A_FIFO_DEPTH
+        lost = bool(broadcast["l1a"]) and (self.buffer_lost or full)
+        self.buffer_lost |= lost
+        return self.model.timing_sequence if lost else None
+
     async def cycle(self, strobe=0, cmd=0, lost=0, runs_full=0):
         dut = self.dut
+        report, self.lost_report = self.lost_report, None
         dut.fc_tcd_strobe.value = strobe
         dut.fc_tcd_cmd.value = cmd
-        dut.l1b_tcd_lost.value = lost
+        dut.l1b_tcd_lost.value = int(bool(lost) or report is not None)
         dut.l1b_tcd_runs_full.value = runs_full
         self.drive_levels()
+        self.lost_report = self.classify()
+        self.reported.append(report is not None)
         self.model.cycle(strobe, cmd, self.orbit_len, self.levels, self.warn, self.busy, self.hyst,
-                         lost, runs_full)
+                         bool(lost) or report is not None, runs_full,
+                         None if lost else report)
         # the apply and the next throttle state follow the inputs within the cycle
         await ReadOnly()
         assert int(dut.tcd_csr_apply.value) == int(self.model.apply), \
@@ -267,11 +300,13 @@ async def random_commands_and_throttle(dut):
         if strobe and bench.model.running and bench.model.bunch == min(bench.orbit_len, 4096) - 1:
             cmd |= BC0 if rng.random() < 0.9 else 0
         if rng.random() < 0.05:
-            bench.levels = dict(slots=rng.randint(0, 8), l1a_fifo=rng.randint(0, 64),
+            bench.levels = dict(slots=rng.randint(0, 8),
+                                l1a_fifo=rng.choice([rng.randint(0, 63), L1A_FIFO_DEPTH]),
                                 block_beats=rng.randint(0, 1024))
-        await bench.cycle(strobe, cmd, int(rng.random() < 0.005), int(rng.random() < 0.01))
+        await bench.cycle(strobe, cmd, runs_full=int(rng.random() < 0.01))
     states = {throttle for _, _, throttle in bench.seen}
     assert len(states) >= 3, f"throttle states seen {states}"
+    assert FULL in states and any(bench.reported), "no L1A lost"
 
 
 @cocotb.test(timeout_time=30, timeout_unit="us")
@@ -292,6 +327,7 @@ async def reset_in_traffic(dut):
     assert int(dut.tcd_timing.value) == 0 and int(dut.tcd_throttle.value) == READY
     dut.rst_n.value = 1
     bench.model = TimingModel()
+    bench.reset_buffer()
 
     # a strobe in the first cycle after reset starts crossing 0
     first = await bench.crossing(cmd=BC0 | L1A)
