@@ -107,7 +107,7 @@ class Run:
         return [a for a in self.env.apb_log if a.cycle >= self.since]
 
     def timing(self):
-        self.plan.timing(self.resets())
+        self.plan.timing(self.resets(), [a for a in self.accesses() if a.write and not a.error])
         self.plan.number_l1as(self.resets())
         return self.plan.l1as
 

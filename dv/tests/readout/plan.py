@@ -110,8 +110,10 @@ class Plan:
 
     # timing as the front ends and the trigger links see it
 
-    def timing(self, resets):
-        stimulus = Stimulus(resets[0][0] if resets else 0, self.end, strobes=self.strobes(), resets=list(resets))
+    def timing(self, resets, writes=()):
+        # the configuration writes set the applied orbit length, at which a count without BC0 wraps
+        stimulus = Stimulus(resets[0][0] if resets else 0, self.end, strobes=self.strobes(), resets=list(resets),
+                            apb=list(writes))
         model = TriggerModel(timing_only=True).run(stimulus)
         self.captures = [Capture(*capture) for capture in model.captures]
         self.crossing_list = model.crossings

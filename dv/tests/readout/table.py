@@ -34,9 +34,7 @@ TESTS += [
 TESTS += [
     top("readout_runs", "test_runs"),
     top("readout_throttle", "test_throttle"),
-    top("readout_throttle_states", "test_throttle_states",
-        known_issue="after a missing BC0 the readout invariant check finds no planned L1A with the "
-                    "bunch and orbit of the fragments that follow the resync, which match the model"),
+    top("readout_throttle_states", "test_throttle_states"),
 ]
 TESTS += [
     top("readout_errors", "test_errors", seeds=[1, 2]),

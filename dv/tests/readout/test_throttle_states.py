@@ -1,6 +1,6 @@
 import cocotb
 
-from gt_model.fragments import FLUSHED, NORMAL, REJECTED
+from gt_model.fragments import FLUSHED, INCOMPLETE, NORMAL, REJECTED
 from gt_model.timing import BC0, L1A, RESYNC
 from harness import Setup
 from readout_env import SINK_HOLD, SINK_RANDOM
@@ -57,6 +57,8 @@ async def out_of_sync_while_full(dut):
     after = states_between(run, resync + 16, resync + 8 * 200)
     event_zero = next(e for e in model.events if e.cycle == resync)
     flushed = [e for e in model.events if e.cycle < resync and e.resolved == "flushed"]
+    incomplete = [e.number for e in model.events if e.cycle >= resync
+                  and (e.observed is None or e.observed.status & INCOMPLETE)]
     dut._log.info("%s; throttle %s before the missing BC0, %s up to the resync, %s after it",
                   summary(run), before, held, after)
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
@@ -66,3 +68,5 @@ async def out_of_sync_while_full(dut):
     assert cause == 1, "OOS_CAUSE.BC0_MISSING not set"
     assert flushed and all(e.observed.kind == FLUSHED for e in flushed)
     assert event_zero.number == 0 and event_zero.observed.kind in (NORMAL, REJECTED)
+    # the front ends stamp their packets with the bunch count after the wrap, so every link closes
+    assert not incomplete, f"events {incomplete} after the resync are incomplete"
