@@ -6,7 +6,8 @@ from gt_model.regs import REGS
 from gt_model.stimulus import LinkSetup, PulseSource, random_links
 from gt_model.trigger import TriggerModel
 from scenarios import run_seed, seeded
-from traffic import configure, finish, start_traffic
+from traffic import (READ_WINDOW, access_start, configure, counter_summary, finish, link_counters,
+                     read_before_end, start_traffic)
 from trigger_env import TriggerEnv
 
 ORBIT = 64
@@ -32,6 +33,15 @@ def records(model, link):
     return {frame.index: frame.aligned.links[link] for frame in model.frames}
 
 
+def check_reads(log, traffic, expected_counters=64):
+    """Every read was scored against the model, the counters of all 32 links among them."""
+    counters, exact = counter_summary(traffic)
+    log.info("%d register reads scored, %d of them link counters (%d against a single model value)",
+             len(traffic.reads_scored), counters, exact)
+    assert not traffic.reads_unscored, f"{len(traffic.reads_unscored)} reads without a model value"
+    assert counters == expected_counters, f"{counters} link counter reads scored"
+
+
 def clean_copy(stimulus, links_and_cycles):
     """The same stimulus with the given link words restored."""
     copy = type(stimulus)(stimulus.start, stimulus.end, strobes=stimulus.strobes,
@@ -53,10 +63,8 @@ async def lock_from_power_up(dut):
     await configure(env, plain_config(links))
     traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
                                   source=PulseSource(1, occupancy=0.1, amplitude=(100, 3000)), lead=0)
-    await env.until(traffic.end - 200)
-    locked = await env.read_reg("LRX_LOCKED")
-    for link in range(32):
-        await env.read_reg("TL_COUNT_A", link)
+    values = await read_before_end(env, traffic, [REGS.address("LRX_LOCKED")] + link_counters())
+    locked = values[0]
     model = await finish(env, traffic, dut._log)
 
     first_good = {link: min(i for i, r in records(model, link).items() if not r.flag) for link in range(32)}
@@ -66,6 +74,7 @@ async def lock_from_power_up(dut):
     assert locked == 0xFFFFFFFF, f"LRX_LOCKED {locked:#x}"
     assert set(first_good.values()) == {2}, "locks on the third good frame"
     assert not traffic.failures, traffic.failures[0]
+    check_reads(dut._log, traffic)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -94,11 +103,8 @@ async def single_bad_frame(dut):
 
     traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
                                   source=PulseSource(2, occupancy=0.1, amplitude=(100, 3000)), mutate=mutate)
-    await env.until(traffic.end - 200)
-    for link in range(32):
-        await env.read_reg("TL_COUNT_A", link)
-        await env.read_reg("TL_COUNT_B", link)
-    locked = await env.read_reg("LRX_LOCKED")
+    values = await read_before_end(env, traffic, link_counters() + [REGS.address("LRX_LOCKED")])
+    locked = values[-1]
     model = await finish(env, traffic, dut._log)
 
     restore = []
@@ -120,6 +126,7 @@ async def single_bad_frame(dut):
     assert model.bad_frames[targets["crc"][0]] == 1 and model.lock_losses == [0] * 32
     assert locked == 0xFFFFFFFF
     assert not traffic.failures, traffic.failures[0]
+    check_reads(dut._log, traffic)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -139,9 +146,9 @@ async def word_slip_relock(dut):
 
     traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
                                   source=PulseSource(3, occupancy=0.1, amplitude=(100, 3000)), mutate=mutate)
-    await env.until(traffic.end - 200)
-    counters = {link: await env.read_reg("TL_COUNT_A", link) for link in slipped}
-    locked = await env.read_reg("LRX_LOCKED")
+    values = await read_before_end(env, traffic, link_counters() + [REGS.address("LRX_LOCKED")])
+    counters = {link: values[2 * link] for link in slipped}
+    locked = values[-1]
     model = await finish(env, traffic, dut._log)
 
     latest = max(l.lag for l in links)
@@ -156,6 +163,7 @@ async def word_slip_relock(dut):
         assert counters[link] & 0xFFFF == 3 and counters[link] >> 16 == 0, f"TL_COUNT_A {counters[link]:#x}"
     assert locked == 0xFFFFFFFF and model.lock_losses == [0] * 32
     assert not traffic.failures, traffic.failures[0]
+    check_reads(dut._log, traffic)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -173,7 +181,8 @@ async def unlock_and_relock(dut):
         if link == other and index == 70:
             words[3] ^= 0x2
 
-    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
+    # a third orbit leaves room to read every counter before and after the clear
+    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=3 * ORBIT, links=links,
                                   source=PulseSource(4, occupancy=0.1, amplitude=(100, 3000)), mutate=mutate)
     await env.until(traffic.first + 8 * 50)
     await env.read_reg("LRX_LOCK_LOST")
@@ -183,12 +192,17 @@ async def unlock_and_relock(dut):
     await env.read_reg("LRX_LOCK_LOST")
     # unlock count 0 acts as 1
     await env.write(0x0040, 0)
-    await env.until(traffic.end - 200)
-    await env.read_reg("TL_COUNT_A", other)
+    counters = link_counters()
+    await env.until(access_start(traffic, 2 * len(counters) + 3, idle=READ_WINDOW))
+    for address in counters:
+        await env.read(address)
     await env.read_reg("LRX_LOCK_LOST")
     await env.read_reg("LRX_LOCKED")
-    await env.write(REGS.address("CMD"), REGS["CMD"].encode(COUNTER_CLEAR=1))
-    cleared = [await env.read_reg("TL_COUNT_A", link) for link in (victim, other)]
+    clear = await env.write(REGS.address("CMD"), REGS["CMD"].encode(COUNTER_CLEAR=1))
+    # reads from here on have only cleared values in their window
+    await env.until(clear.cycle + READ_WINDOW)
+    after_clear = [(await env.read(address)).read_data for address in counters]
+    cleared = [after_clear[2 * link] for link in (victim, other)]
     model = await finish(env, traffic, dut._log)
 
     flags = link_flags(model, victim)
@@ -200,3 +214,4 @@ async def unlock_and_relock(dut):
     assert model.links[victim].lock_losses == 1 and model.links[other].lock_losses == 1
     assert cleared == [0, 0], "CMD.COUNTER_CLEAR"
     assert not traffic.failures, traffic.failures[0]
+    check_reads(dut._log, traffic, expected_counters=1 + 2 * len(counters))

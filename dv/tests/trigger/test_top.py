@@ -1,9 +1,10 @@
 import cocotb
 
 from gt_model.config import DirectConfig
+from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.stimulus import PulseSource, random_links
 from scenarios import run_seed, random_config, seeded
-from traffic import configure, finish, start_traffic
+from traffic import configure, counter_summary, finish, link_counters, read_before_end, start_traffic
 from trigger_env import TriggerEnv
 
 LATENCY = 32
@@ -61,14 +62,10 @@ async def random_traffic(dut):
     traffic = await start_traffic(env, orbit_length=orbit_length, crossings=crossings, links=links,
                                   source=source, idles=idles)
 
-    await env.until(traffic.end - 4 * orbit_length)
-    for name in ("STATUS", "LRX_LOCKED", "OOS_CAUSE", "IRQ_STATUS", "BUNCH", "ORBIT"):
-        await env.read_reg(name)
-    for link in range(32):
-        await env.read_reg("TL_COUNT_A", link)
-        await env.read_reg("TL_COUNT_B", link)
-    await env.read(0x8000 + 0x0108)
+    status = [REGS.address(name) for name in ("STATUS", "LRX_LOCKED", "OOS_CAUSE", "IRQ_STATUS", "BUNCH", "ORBIT")]
+    await read_before_end(env, traffic, status + link_counters() + [ACTIVE_OFFSET + REGS.address("TPG_TAP", 2)])
     model = await finish(env, traffic, dut._log)
+    counters, exact = counter_summary(traffic)
 
     # reference link 0 has delay 0 and its record completes in the capture cycle
     last_words = {
@@ -81,6 +78,8 @@ async def random_traffic(dut):
     dut._log.info("orbit %d, capture phase %d, %d crossings, latency %s cycles on %d crossings, "
                   "halo offset %s", orbit_length, capture_phase, crossings, values, len(figures),
                   sorted(traffic.halo_offsets))
+    dut._log.info("%d register reads scored, %d of them link counters (%d against a single model value)",
+                  len(traffic.reads_scored), counters, exact)
     with open("latency.txt", "w") as handle:
         handle.write(f"latency {values} cycles measured on {len(figures)} crossings\n")
     assert traffic.checked >= crossings - 8, f"only {traffic.checked} frames compared"
@@ -88,3 +87,5 @@ async def random_traffic(dut):
     assert values == [LATENCY], f"latency {values}"
     assert len(figures) >= crossings - 8, f"latency measured on {len(figures)} crossings"
     assert len(model.frames) >= crossings - 4
+    assert not traffic.reads_unscored, f"{len(traffic.reads_unscored)} reads without a model value"
+    assert counters == 64, f"{counters} link counter reads scored"

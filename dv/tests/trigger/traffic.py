@@ -2,11 +2,19 @@ import pickle
 from dataclasses import dataclass, field
 
 from gt_model.config import DirectConfig, TriggerConfig, direct_writes, trigger_writes
+from gt_model.regs import REGS
 from gt_model.stimulus import captures_of, place_frames, strobe_plan
 from gt_model.trigger import TriggerModel
 from trigger_env import read_checks, report, score_halos, score_lanes
 
 CYCLES_PER_XING = 8
+NUM_LINKS = 32
+
+# an access of TopEnv.access takes its setup cycle, one wait state, the completing cycle and an idle cycle
+READ_CYCLES = 4
+READ_MARGIN = 2 * CYCLES_PER_XING
+# the model scores a read against its values in the 24 cycles before it completes
+READ_WINDOW = 24
 
 
 @dataclass
@@ -21,6 +29,8 @@ class Traffic:
     failures: list = field(default_factory=list)
     checked: int = 0
     halo_offsets: set = field(default_factory=set)
+    reads_scored: list = field(default_factory=list)
+    reads_unscored: list = field(default_factory=list)
 
 
 async def configure(env, config, direct=None, base=TriggerConfig()):
@@ -72,10 +82,40 @@ async def finish(env, traffic, log, halos=True, compare_from=None):
         offsets, halo_failures = score_halos(model, env.halos(), first, traffic.end - 64)
         traffic.halo_offsets = offsets
         traffic.failures += report(log, "halo out", halo_failures)
-    traffic.failures += report(log, "registers", read_checks(model))
+    scored, unscored, read_failures = read_checks(model, env.apb_log)
+    traffic.reads_scored = scored
+    traffic.reads_unscored = unscored
+    traffic.failures += report(log, "registers", read_failures)
     log.info("%d frames bit-exact of %d expected in cycles %d to %d", checked - sum(
         1 for f in failures if f.startswith("capture")), len(model.frames), first, traffic.end)
     return model
+
+
+def link_counters():
+    return [REGS.address(name, link) for link in range(NUM_LINKS) for name in ("TL_COUNT_A", "TL_COUNT_B")]
+
+
+async def read_before_end(env, traffic, addresses):
+    """Read back to back, so that the last read completes while the links and the timing still run.
+
+    Counters are read before the stimulus ends because afterwards every locked link is captured
+    again with its old bunch count and counts a mismatch on every crossing.
+    """
+    await env.until(access_start(traffic, len(addresses)))
+    return [(await env.read(address)).read_data for address in addresses]
+
+
+def access_start(traffic, accesses, idle=0):
+    """Cycle from which that many back-to-back accesses and idle cycles complete before the stimulus ends."""
+    return traffic.end - READ_MARGIN - READ_CYCLES * accesses - idle
+
+
+def counter_summary(traffic):
+    """Scored reads of the per-link counters, and how many matched a single model value."""
+    addresses = set(link_counters())
+    counters = [c for c in traffic.reads_scored if c.access.address in addresses]
+    exact = sum(1 for c in counters if len({v for v in c.values if v is not None}) == 1)
+    return len(counters), exact
 
 
 def frames_between(model, first, last):

@@ -5,7 +5,7 @@ from pathlib import Path
 from cocotb.triggers import FallingEdge
 
 from gt_model.frames import unpack_output_frame
-from gt_model.regs import REGS
+from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.trigger import HALO_PORTS, Stimulus, TriggerModel
 from halo_bench import write_script
 from top_env import TopEnv
@@ -181,23 +181,39 @@ def report(log, title, failures, limit=12):
     return failures
 
 
-def read_checks(model):
+def register_name(address):
+    entry = REGS.lookup(address & ~ACTIVE_OFFSET)
+    name = f"{entry[0].name}[{entry[1]}]" if entry else f"{address:#06x}"
+    return name + " active" if address & ACTIVE_OFFSET else name
+
+
+def read_checks(model, reads):
+    """Score the checked reads against the model's values around them.
+
+    Returns the reads scored, those the model has no value for, and the failures. A read that
+    completed after the last modelled cycle fails, because the model never reached its value.
+    """
+    checks = {id(check.access): check for check in model.reads}
+    scored = []
+    unscored = []
     failures = []
-    for check in model.reads:
-        access = check.access
-        if not getattr(access, "check", True):
+    for access in reads:
+        if access.write or not getattr(access, "check", True):
+            continue
+        check = checks.get(id(access))
+        if check is None:
+            failures.append(f"read {register_name(access.address)} in cycle {access.cycle}: completed after "
+                            f"the last modelled cycle, so it is not scored")
             continue
         values = {v for v in check.values if v is not None}
         if not values:
+            unscored.append(access)
             continue
+        scored.append(check)
         if access.read_data not in values:
-            entry = REGS.lookup(access.address & 0x7FFF)
-            name = f"{entry[0].name}[{entry[1]}]" if entry else f"{access.address:#06x}"
-            if access.address & 0x8000:
-                name += " active"
-            failures.append(f"read {name} in cycle {access.cycle}: got {access.read_data:#x}, "
-                            f"model {' or '.join(hex(v) for v in sorted(values))}")
-    return failures
+            failures.append(f"read {register_name(access.address)} in cycle {access.cycle}: got "
+                            f"{access.read_data:#x}, model {' or '.join(hex(v) for v in sorted(values))}")
+    return scored, unscored, failures
 
 
 def results_folder():
