@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-The proofs check, with SymbiYosys, the rules of the readout path that random simulation reaches least often: the order and number of descriptors, the ownership of the eight event slots, the block FIFOs, progress within a bound and the sticky throttle states. Each proof has its own harness under ``formal/``, which instantiates the RTL modules that hold the property, drives their inputs freely and constrains them only by what the specification or the neighbouring unit guarantees. The harness states those guarantees as assumptions and the property as assertions.
+The proofs check, with SymbiYosys, the rules of the readout path that random simulation reaches least often: the order and number of descriptors, the ownership of the eight event slots and the commit of a slot's flags before its broadcast, the block FIFOs, progress within a bound and the sticky throttle states. Each proof has its own harness under ``formal/``, which instantiates the RTL modules that hold the property, drives their inputs freely and constrains them only by what the specification or the neighbouring unit guarantees. The harness states those guarantees as assumptions and the property as assertions.
 
 A harness follows one symbolic item rather than keeping a full scoreboard. The item is chosen by a free input (one L1A, one beat of a block, one queue entry) or is an arbitrary constant, so a proof holds for every item. Flops start from any value, and the first cycle of every trace is a reset.
 
@@ -44,6 +44,16 @@ Proofs
      - ``gt_l1b_slots``, 8 slots
      - unbounded
      - Slots are taken only when reported free, flags come once for a held slot, and a release frees the oldest slot after its broadcast, never in a resync cycle.
+   * - ``l1b_flags``
+     - The flags of a slot are committed before its broadcast is due, that is before the cycle in which the slot is the next to broadcast, its crossing has passed and the phase allows a broadcast. The flags-ready guard of the broadcast therefore never holds one back.
+     - ``gt_tcd`` and ``gt_l1b`` at full size, the read data of the latency-buffer RAMs and of the L1A FIFO RAM left free
+     - unbounded
+     - None. Every input of both units is free, including the fast commands, the configuration, the occupancy and loss inputs of the throttle, the trigger-path records and the event builder's release and pop.
+   * - ``l1b_m31``
+     - Mutant m31 of the mutant table, which sets the flags-ready bit of a slot when the slot is taken instead of clearing it, gives the same outputs as the product's slot ring in every cycle. Its state equals the product's, except that its flags-ready bits cover the product's.
+     - as ``l1b_flags``, with the mutated ``gt_l1b_slots`` beside the product's ring and fed with its inputs
+     - unbounded
+     - Both rings start from the same state in the registers that have no reset (the slot table and the broadcast and time-out output registers), which is what equivalence of two designs with the same registers means.
    * - ``rin_slots``
      - A readout input closes a slot once, and only while it holds it. Its derandomizer is written only in a held slot that it has not closed, and never in the slot that it closes in that cycle.
      - ``gt_rin_slots`` and ``gt_rin_zs`` of one link
@@ -75,7 +85,16 @@ Proofs
      - unbounded
      - as ``throttle_hold``
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound) and ``gt_tcd_chk``.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound) and ``gt_tcd_chk``. ``l1b_m31`` compares a mutant with the product and has no counterpart in simulation.
+
+Flags before the broadcast
+--------------------------
+
+The broadcast of a slot waits for phase 3 or later of a crossing after its L1A, and also for the slot's flags-ready bit. ``l1b_flags`` shows that the bit is never what it waits for. A normal L1A reaches the latency buffer only in phase 1, because the L1A of a misplaced strobe comes with out-of-sync and is classified empty, and every out-of-sync lasts until a resync, which flushes the pending L1As and the slots. The record of the crossing is read in phase 2 and looked up in phase 4, and the pending L1A of the crossing is the oldest one, so its flags are committed in phase 4, or in phase 5 as a missed lookup, well before phase 3 of the next crossing.
+
+The proof is by k-induction over 3 steps with lemmas, each proved with the property: the phase and crossing-start relations of the timing broadcast, an L1A away from a crossing start only with OUT_OF_SYNC, the read, decode and lookup of the record in phases 2, 3 and 4, at most one pending L1A outside OUT_OF_SYNC and only in phases 2 to 5, and, for every held slot without flags, the crossing of the slot equal to the current one, a phase from 2 to 5 and the slot's own normal L1A at the head of the pending L1As.
+
+``l1b_m31`` keeps the product whole and places the mutated ring beside the product's, fed with the same inputs. The mutated module is written by ``formal/slots/mutant_copy.py`` from its row of the mutant table onto a copy in the run folder, as the mutant run applies it, with the module renamed. Since the mutated ring gives the product's outputs in every cycle from the same inputs, a latency buffer built around it sees the same inputs in every cycle as the product, so the two behave alike. The proof uses the lemmas of ``l1b_flags`` and adds the state of the two rings as its own lemmas.
 
 What the proofs leave out
 -------------------------
@@ -86,10 +105,13 @@ What the proofs leave out
 * ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
 * ``evb_out`` limits blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
+* ``l1b_flags`` and ``l1b_m31`` reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
 
 Results
 -------
 
 All proofs pass and every cover run reaches its cases. The whole run took 3 to 5 minutes of wall time with two proofs at a time, on an 8-core machine that other jobs kept at a load average of 15 to 20. The longest were ``evb_out`` and the cover run of ``evb_slots``, each about 2 minutes.
+
+``l1b_flags``, its cover run and ``l1b_m31`` were added later and run on their own with ``make formal ONLY=l1b_flags,l1b_flags_cover,l1b_m31``, two at a time. The proof took 12 to 17 s, the cover run 64 to 73 s with its four cases reached in 4 to 22 steps, and ``l1b_m31`` 23 to 27 s. The whole ``make formal`` has not been timed with them. On copies of the RTL, a latency buffer that never commits flags makes the property of ``l1b_flags`` fail in a bounded check of 16 steps without the lemmas, and a mutant whose flags-ready bit is never set makes the induction of ``l1b_m31`` fail.
 
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.

@@ -399,6 +399,9 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``readout_resync``
    * - reset in traffic and an access in the first cycle after reset
      - ``trigger_reset``, ``readout_reset``, ``csr_map``
+   * - flags of a slot committed before its broadcast is due, so that the flags-ready guard never
+       holds a broadcast back (``flags_before_bcast_a`` in ``gt_l1b_slots_chk``, proved by ``l1b_flags``)
+     - ``l1b_smoke``, ``readout_l1b`` and every other test that holds ``gt_l1b``
 
 Measured coverage
 -----------------

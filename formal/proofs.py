@@ -17,6 +17,11 @@ PROOFS = [
     # exclusive ownership of the event slots
     dict(name="l1b_slots", sby="slots/l1b_slots.sby", task="prove"),
     dict(name="l1b_slots_cover", sby="slots/l1b_slots.sby", task="cover"),
+    # a slot's flags are committed before its broadcast, over the timing unit and the latency buffer
+    dict(name="l1b_flags_cover", sby="slots/l1b_flags.sby", task="cover"),
+    dict(name="l1b_flags", sby="slots/l1b_flags.sby", task="prove"),
+    # mutant m31 of the mutant table, equal to the product with the lemmas of l1b_flags
+    dict(name="l1b_m31", sby="slots/l1b_m31.sby"),
     dict(name="rin_slots", sby="slots/rin_slots.sby", task="prove"),
     dict(name="rin_slots_cover", sby="slots/rin_slots.sby", task="cover"),
     # block FIFOs

@@ -17,7 +17,12 @@ module gt_l1b_slots_chk
     input logic [ SLOT_W-1:0] timeout_slot,
     input logic               bcast_out_valid,
     input logic [ SLOT_W-1:0] bcast_out_slot,
-    input logic [EVENT_W-1:0] bcast_out_event
+    input logic [EVENT_W-1:0] bcast_out_event,
+    input logic               flags_valid,
+    input logic [ SLOT_W-1:0] flags_slot,
+    input logic               bcast_waiting,
+    input logic               bcast_phase,
+    input logic               bcast_later_crossing
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -141,24 +146,52 @@ module gt_l1b_slots_chk
       bcast_out_valid && !flush |-> bcast_out_event == ring_event_q[bcast_out_slot])
   else $error("slot %0d broadcast with another event", bcast_out_slot);
 
+  // Flags committed since each slot was taken. The flags of a normal L1A
+  // come in its own crossing and its broadcast waits for a later one, so the
+  // flags-ready guard of the broadcast never holds it back.
+  logic [NUM_SLOTS-1:0] flagged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_q <= '0;
+    end else begin
+      if (flags_valid) begin
+        flagged_q[flags_slot] <= 1'b1;
+      end
+      if (alloc) begin
+        flagged_q[alloc_slot] <= 1'b0;
+      end
+    end
+  end
+
+  flags_before_bcast_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flush && bcast_waiting && bcast_phase && bcast_later_crossing |-> flagged_q[bcast_slot])
+  else $error("slot %0d due for broadcast before its flags", bcast_slot);
+
 endmodule
 
 bind gt_l1b_slots gt_l1b_slots_chk u_gt_l1b_slots_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (events_slots_flush),
-    .alloc          (events_slots_alloc),
-    .alloc_slot     (slots_events_slot),
-    .alloc_event    (events_slots_event_number),
-    .free           (slots_events_free),
-    .release_request(evb_l1b_release),
-    .head           (head_q),
-    .open_count     (open_count_q),
-    .bcast          (bcast_fire),
-    .bcast_slot     (bcast_slot),
-    .timeout        (timeout_fire),
-    .timeout_slot   (timeout_slot),
-    .bcast_out_valid(l1b_rin_bcast_valid),
-    .bcast_out_slot (l1b_rin_bcast.slot),
-    .bcast_out_event(l1b_rin_bcast.event_number)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .flush               (events_slots_flush),
+    .alloc               (events_slots_alloc),
+    .alloc_slot          (slots_events_slot),
+    .alloc_event         (events_slots_event_number),
+    .free                (slots_events_free),
+    .release_request     (evb_l1b_release),
+    .head                (head_q),
+    .open_count          (open_count_q),
+    .bcast               (bcast_fire),
+    .bcast_slot          (bcast_slot),
+    .timeout             (timeout_fire),
+    .timeout_slot        (timeout_slot),
+    .bcast_out_valid     (l1b_rin_bcast_valid),
+    .bcast_out_slot      (l1b_rin_bcast.slot),
+    .bcast_out_event     (l1b_rin_bcast.event_number),
+    .flags_valid         (events_slots_flags_valid),
+    .flags_slot          (events_slots_flags_slot),
+    .bcast_waiting       (bcast_count_q < open_count_q),
+    .bcast_phase         (bcast_phase),
+    .bcast_later_crossing(table_q[bcast_slot].xing != tcd_timing.xing)
 );
