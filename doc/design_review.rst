@@ -190,3 +190,53 @@ The full-size design was synthesized at the slow corner with 550 ps of the perio
      - medium
      - The fast-command word, its strobe and the trigger links are registered at the top, and the output pad, the register apply and ``throttle_o`` are moved by one cycle so that everything the specification fixes at the ports keeps its cycle.
      - ``trigger_top`` (latency 32 on five seeds and every capture phase), ``trigger_timing``, ``csr_shadow``
+
+Cluster finder
+--------------
+
+The plan of the cluster finder was reviewed against the requirements and the released specification before its RTL was written. Each case below held for the first plan and was fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A seed on tower 3 with little energy around it inside the tile and a jet in the north tile above it leaves isolated, although its true 3 x 3 is not. Twenty of the 32 towers are on the edge.
+     - high
+     - A seed on the tile edge always has isolation 0, and the downstream trigger decides with both tiles' primitives.
+     - ``trigger_cluster`` (``edge_seeds_not_isolated``: seeds on all four edges and corners whose in-tile 3 x 3 would pass the compare)
+   * - The primitive part has 41 spare bits, too few for the count and eight candidates, and writing candidates with the primitives could store one crossing's primitives with the previous crossing's candidates.
+     - high
+     - The candidates have a latency-buffer column of their own (three SECDED words with count and stamp in four more 256 x 256 macros), written once the crossing's candidates are complete and checked like the other parts. The L1A FIFO takes four 64 x 256 macros.
+     - ``readout_candidates`` (stale, single-error and double-error candidate parts), every readout test (candidate block of every fragment against the model), ``l1b_smoke``, ``make synth`` (63 macros)
+   * - A reader of the earlier layout takes the candidate block for the flag block and its block-0 marker check fails, and nothing in the header tells the layouts apart.
+     - high
+     - The candidates follow the flag block in a fixed-length block, and a format version in header word 1 names the layout.
+     - ``readout_model`` (both versions parsed, a mismatched layout caught), the readout invariant check (blocks found by version), ``evb_out_smoke``
+   * - A seed at 40 percent with 25 percent east, 25 percent south and 10 percent south-east loses its isolation when the core is the seed and its largest edge neighbour.
+     - low
+     - The core is the largest of the four 2 x 2 sums that contain the seed.
+     - ``trigger_cluster`` (``corner_hit_keeps_isolation`` in all four directions)
+   * - Two towers at 65,535 next to one at 60,000 give a candidate that does not show that its 3 x 3 was saturated.
+     - low
+     - The candidate energy is all ones when any tower of the 3 x 3 is at 65,535.
+     - ``trigger_cluster`` (``saturated_tower``)
+   * - A header word, eight one-word candidates and a CRC word need ten words on an eight-word lane.
+     - low
+     - Candidates are 16 bits, two to a word, and the edge is implied by the tower index.
+     - ``trigger_top``, ``trigger_lock`` and ``trigger_cluster`` (lane 2 bit for bit on every crossing)
+   * - The width of the lane port and its valid were not stated.
+     - low
+     - The lane data port has three lanes and the existing valid covers all three.
+     - ``trigger_top``, ``trigger_lock`` (latency 32 cycles on every lane and crossing)
+   * - A checkerboard of equal values gives four seeds, not the eight of the directed case.
+     - low
+     - The eight-seed case uses every second tower of rows 0 and 2 above their neighbours.
+     - ``trigger_cluster`` (``eight_seeds_per_tile``)
+   * - The seed threshold was "at least" while every other threshold is "above".
+     - low
+     - The seed threshold is strict.
+     - ``trigger_cluster`` (``seed_at_threshold``: Et at, one below and one above the threshold)
