@@ -3,22 +3,12 @@ import cocotb
 from gt_model.config import DirectConfig
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.stimulus import PulseSource, random_links
-from lane_latency import check_latency
+from lane_latency import check_latency, frame_starts
 from scenarios import run_seed, random_config, seeded
 from traffic import configure, counter_summary, finish, link_counters, read_before_end, start_traffic
 from trigger_env import TriggerEnv
 
 LATENCY = 32
-
-
-def frame_starts(observed):
-    """First cycles of the observed lane frames: runs of valid cycles cut into eights."""
-    valid = sorted(c for c, entry in observed.items() if entry[0] == "11")
-    starts = []
-    for cycle in valid:
-        if cycle - 1 not in observed or (starts and cycle - starts[-1] == 8):
-            starts.append(cycle)
-    return starts
 
 
 def measured_latencies(observed, model, last_words):
