@@ -2,8 +2,9 @@
 """Results of unit layouts, one row per unit folder of make pnr.
 
 Fails on a missing report or section, a line it cannot read, an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner and, with --equiv, a routed netlist
-not proved equal to its RTL.
+violation, negative setup or hold slack at either corner, a launching latency in the SDC that
+did not take effect or exceeds the unit's earliest register clock at either corner and, with
+--equiv, a routed netlist not proved equal to its RTL.
 """
 
 import argparse
@@ -69,6 +70,29 @@ def worst_path(lines, what):
     return min(paths)
 
 
+def earliest_clock(lines, what):
+    """Earliest register clock of the rising edge, from report_clock_latency."""
+    rising = False
+    for line in lines:
+        text = line.strip()
+        if text == "rise -> rise":
+            rising = True
+        elif rising and text.endswith(" latency") and "network" not in text and "source" not in text:
+            return float(text.split()[0])
+    raise ReportError(f"cannot read {what}")
+
+
+def stated_launch(sdc, top):
+    """Chip ports' hold delay and the unit's launching latency as the SDC of the run states them."""
+    text = read(sdc)
+    io_min = re.search(r"^set io_min ([\d.]+)$", text, re.MULTILINE)
+    if not io_min:
+        raise ReportError(f"no io_min in {sdc}")
+    block = re.search(rf"^\s*{top} \{{\n(?:\s*#.*\n)*\s*set launch_latency ([\d.]+)$", text,
+                      re.MULTILINE)
+    return float(io_min.group(1)), float(block.group(1)) if block else 0.0
+
+
 def route_violations(flow_logs, flow_reports):
     log = read(flow_logs / "5_2_route.log")
     counts = re.findall(r"Number of violations = (\d+)\.", log)
@@ -109,6 +133,20 @@ def unit_results(folder, with_equiv):
             if slack < 0:
                 row["failures"].append(f"{name} slack {slack:.1f} ps from {start} to {end}")
 
+    io_min, row["launch"] = stated_launch(folder / "flow/results/asap7" / top / "base/1_2_yosys.sdc",
+                                          top)
+    latest = match_line(section(found, "input hold delay", signoff), r"latest ([\d.]+)",
+                        "input hold delay")
+    if abs(float(latest.group(1)) - (io_min + row["launch"])) > 0.05:
+        row["failures"].append(f"latest input hold delay {latest.group(1)} ps, not the "
+                               f"{io_min + row['launch']:.1f} ps that the SDC states")
+    for corner in CORNERS:
+        name = f"{corner} clock latency"
+        row[name] = earliest_clock(section(found, name, signoff), name)
+        if row["launch"] > row[name]:
+            row["failures"].append(f"launching latency {row['launch']:.1f} ps over the earliest "
+                                   f"register clock at {corner}, {row[name]:.1f} ps")
+
     row["drc"] = route_violations(flow_logs, flow_reports)
     if row["drc"]:
         row["failures"].append(f"{row['drc']} router DRC violations")
@@ -136,6 +174,7 @@ def main():
 
     print(f"{'unit':6s} {'cells':>7s} {'macros':>6s} {'area um2':>9s} {'util':>5s} "
           f"{'WC setup':>8s} {'WC hold':>7s} {'BC setup':>8s} {'BC hold':>7s} "
+          f"{'launch':>6s} {'WC clk':>6s} {'BC clk':>6s} "
           f"{'DRC':>4s} {'routed':>6s} {'min':>5s}  equivalence")
     failed = False
     for folder in args.folders:
@@ -147,7 +186,8 @@ def main():
             continue
         print(f"{row['unit']:6s} {row['cells']:7d} {row['macros']:6d} {row['area']:9.0f} "
               f"{row['util']:4.0f}% {row['WC setup']:8.1f} {row['WC hold']:7.1f} "
-              f"{row['BC setup']:8.1f} {row['BC hold']:7.1f} {row['drc']:4d} "
+              f"{row['BC setup']:8.1f} {row['BC hold']:7.1f} {row['launch']:6.1f} "
+              f"{row['WC clock latency']:6.1f} {row['BC clock latency']:6.1f} {row['drc']:4d} "
               f"{'yes' if row['routed'] else 'no':>6s} {row['minutes']:5.1f}  {row['equiv']}")
         for failure in row["failures"]:
             print(f"{row['unit']:6s} FAIL {failure}")

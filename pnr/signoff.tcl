@@ -34,5 +34,24 @@ foreach corner {WC BC} {
       -group_path_count 1 -digits 1]]
   }
 }
+
+# earliest and latest register clock of each corner, the bound of the launching latency that
+# the SDC states for a unit's inputs
+foreach corner {WC BC} {
+  puts $out "== $corner clock latency"
+  puts $out [signoff_capture [list report_clock_latency -clock clk -corner $corner -digits 1]]
+}
+
+# latest hold delay of a data input, to show that the stated latency took effect; rst_n is
+# false-pathed and has no arrival
+set latest_hold 0
+foreach port [all_inputs -no_clocks] {
+  set arrival [get_property $port arrival_min]
+  if {[string is double -strict $arrival] && $arrival < 1e30 && $arrival > $latest_hold} {
+    set latest_hold $arrival
+  }
+}
+puts $out "== input hold delay"
+puts $out "latest [format %.1f $latest_hold]"
 puts $out "== end"
 close $out

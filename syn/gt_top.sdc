@@ -15,6 +15,40 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
+# In the block, the inputs of these unit tops that another unit drives are launched by
+# registers on the block's own clock tree, so their hold delay counts from that register's
+# clock and not from the ideal edge. The launching latency is stated per unit. It must not
+# exceed the earliest register clock of the unit's own layout at either corner, which the
+# layout's sign-off report gives and its check compares, and it is kept below the figures
+# measured because the tree changes with the constraints. Port delays cannot differ by
+# corner, so one figure serves both and BC, the earlier, sets it. Chip ports and rst_n keep
+# the figures above.
+switch -- [current_design] {
+  gt_l1b {
+    # earliest register clock, a macro's, 124 to 137 ps at WC and 76 to 84 ps at BC in three
+    # layouts
+    set launch_latency 60
+    set unit_inputs {
+      tcd_timing tcd_throttle csr_readout_cfg csr_inject tpg_l1b_prim tpg_l1b_valid
+      tet_l1b_sums tet_l1b_valid srp_l1b_flags srp_l1b_valid evb_l1b_release evb_l1b_desc_pop
+    }
+  }
+  gt_evb {
+    # earliest register clock 203 to 307 ps at WC and 129 to 173 ps at BC in three layouts
+    set launch_latency 110
+    set unit_inputs {
+      tcd_timing csr_readout_cfg rin_evb_close rin_evb_close_valid rin_evb_meta rin_evb_rd_gnt
+      rin_evb_rd_valid rin_evb_rd_data rin_evb_rd_double l1b_evb_desc l1b_evb_desc_valid
+    }
+  }
+  default {
+    set unit_inputs {}
+  }
+}
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -min [expr {$launch_latency + $io_min}] -clock clk [get_ports $unit_inputs]
+}
+
 # rst_n is asynchronous and enters only the reset synchronizer, whose output flop is timed
 # as a data path; the reset net itself is left untimed until the layout buffers it
 set_false_path -from [get_ports rst_n]
