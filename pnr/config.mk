@@ -42,6 +42,13 @@ ifeq ($(PNR_TOP),gt_evb)
   export PLACE_DENSITY = 0.70
 endif
 
+# The latency buffer's input ports need hold buffers for a clock tree of up to 615 ps at WC,
+# and at 20 ps the repair reached its buffer limit with paths still short, so it aims at
+# 10 ps here.
+ifeq ($(PNR_TOP),gt_l1b)
+  export HOLD_SLACK_MARGIN = 10
+endif
+
 # the strip map and the FIR engines need more room for wires than 50 percent leaves
 ifeq ($(PNR_TOP),gt_tpg)
   export CORE_UTILIZATION = 35

@@ -25,12 +25,13 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # the figures above.
 switch -- [current_design] {
   gt_l1b {
-    # earliest register clock, a macro's, 124 to 137 ps at WC and 76 to 84 ps at BC in three
-    # layouts
-    set launch_latency 60
+    # earliest register clock, a macro's, 265 to 280 ps at WC and 166 to 182 ps at BC in three
+    # layouts with the candidate column
+    set launch_latency 150
     set unit_inputs {
       tcd_timing tcd_throttle csr_readout_cfg csr_inject tpg_l1b_prim tpg_l1b_valid
-      tet_l1b_sums tet_l1b_valid srp_l1b_flags srp_l1b_valid evb_l1b_release evb_l1b_desc_pop
+      tet_l1b_sums tet_l1b_valid srp_l1b_flags srp_l1b_valid clu_l1b_cand clu_l1b_valid
+      evb_l1b_release evb_l1b_desc_pop
     }
   }
   gt_evb {
