@@ -1,7 +1,7 @@
 Layout
 ======
 
-The block is laid out unit by unit in ASAP7, because the whole design, with its 32 link receivers and 32 readout inputs, is about 930,000 cells after synthesis. Every unit top goes through the same synthesis script as ``make synth``, then the stock OpenROAD-flow-scripts for ASAP7 from floorplan to final GDS with the router, under one configuration (``pnr/config.mk``) and one SDC (``syn/gt_top.sdc``). The SDC constrains every port of any top with ``all_inputs`` and ``all_outputs``, so a unit is timed at 384 MHz with the same separate minimum (50 ps) and maximum (30 percent of the period) port delays as the block. The commands of each tool are in ``tools/tools.mk`` and ``tools/README.rst``.
+The block is laid out unit by unit in ASAP7, because the whole design, with its 32 link receivers and 32 readout inputs, is about 930,000 cells after synthesis. Every unit top goes through the same synthesis script as ``make synth``, then the stock OpenROAD-flow-scripts for ASAP7 from floorplan to final GDS with the router, under one configuration (``pnr/config.mk``) and one SDC (``syn/gt_top.sdc``). The SDC constrains every port of any top with ``all_inputs`` and ``all_outputs``, so a unit is timed at 384 MHz with the same separate minimum (50 ps) and maximum (30 percent of the period) port delays as the block. The exception is the minimum delay of the ``gt_l1b`` and ``gt_evb`` inputs that other units drive, which counts from a stated clock latency (see `Port delays of the unit tops`_). The commands of each tool are in ``tools/tools.mk`` and ``tools/README.rst``.
 
 What make pnr runs
 ------------------
@@ -18,14 +18,15 @@ After the last unit, ``pnr/check.py`` prints one row per unit and fails if any u
 * every net is routed, as the router reports after the final report;
 * the router's last pass and its DRC report both count zero violations;
 * the worst setup and hold slacks are not negative at the slow (WC) and the fast (BC) corner, timed with the parasitics extracted from the routed wires and a propagated clock;
+* the latest minimum delay of an input is the launching latency that the SDC states for the unit (none for most units) plus 50 ps, which shows that the figure took effect, and that latency is no later than the earliest register clock of the layout at WC and at BC;
 * the routed netlist is proved equal to the RTL.
 
-A missing report, section or figure, a line that cannot be read and a check that did not end with a verdict all fail the unit. The worst path of each corner and check is kept in ``reports/asap7/gt_<unit>/base/6_signoff.rpt`` of the flow folder.
+A missing report, section or figure, a line that cannot be read and a check that did not end with a verdict all fail the unit. The worst path of each corner and check, and the earliest and latest register clock of each corner, are kept in ``reports/asap7/gt_<unit>/base/6_signoff.rpt`` of the flow folder.
 
 Units
 -----
 
-Every unit type was synthesized alone first to measure its size. All eleven fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
+Every unit type is synthesized alone, and the cell counts below are those of the run in the results table. All eleven fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +37,7 @@ Every unit type was synthesized alone first to measure its size. All eleven fit 
      - Macros
      - Contents
    * - gt_tcd
-     - 643
+     - 807
      -
      - timing, throttle and counters, the smallest control unit
    * - gt_lrx
@@ -44,7 +45,7 @@ Every unit type was synthesized alone first to measure its size. All eleven fit 
      -
      - trigger link receiver, one of 32
    * - gt_tet
-     - 3,225
+     - 3,651
      -
      - adder tree of the total energy
    * - gt_ttx
@@ -52,23 +53,23 @@ Every unit type was synthesized alone first to measure its size. All eleven fit 
      -
      - output lanes with CRC-16
    * - gt_rin
-     - 6,620
+     - 6,579
      - 1
      - readout input with its derandomizer macro, one of 32
    * - gt_srp
-     - 23,745
+     - 23,748
      -
      - halo ports and the 3 x 3 dilation
    * - gt_l1b
-     - 27,592
+     - 29,186
      - 15
      - latency buffer and L1A FIFO, the unit with the most macros
    * - gt_csr
-     - 97,569
+     - 100,656
      - 2
      - registers, counters and scrub, with the spy buffer macros
    * - gt_evb
-     - 137,237
+     - 139,391
      - 8
      - event builder with its block FIFO macros
    * - gt_bxa
@@ -76,7 +77,7 @@ Every unit type was synthesized alone first to measure its size. All eleven fit 
      - 1
      - alignment rings with the histogram macro
    * - gt_tpg
-     - 211,371
+     - 240,372
      -
      - the FIR engines, the largest unit
 
@@ -127,11 +128,44 @@ Configuration
      - recovery and removal checks are off before placement, so only data pins are timed while reset nets are unbuffered (a unit's ``rst_n`` is a port and false-pathed anyway)
    * - ``POST_FINAL_REPORT_TCL``
      - ``pnr/signoff.tcl``
-     - cell counts, routing state, area and the worst path per corner and check
+     - cell counts, routing state, area, the worst path per corner and check, the earliest and latest register clock per corner and the latest input delay
 
-The power grid is the platform's own, with M1 and M2 rails, M5 and M6 straps, and a grid around each macro that joins its M4 pins to M5. The SDC is used as written. Its only exception is the false path from ``rst_n``, whose reason is given in the SDC itself.
+The power grid is the platform's own, with M1 and M2 rails, M5 and M6 straps, and a grid around each macro that joins its M4 pins to M5. The SDC is used as written. Its exceptions are the false path from ``rst_n``, whose reason is given in the SDC itself, and the launching latency of the inputs of ``gt_l1b`` and ``gt_evb``.
 
-``gt_rin`` does not fit a square core at 50 percent, because its macro is taller than the core's side, so it gets a tall core. ``gt_tpg`` at 50 percent left 15 percent of the die over the routing capacity in global routing, and the flow stopped. ``gt_evb`` gets a smaller die because its clock tree latency has to be covered by hold buffers on every input port (see below).
+``gt_rin`` does not fit a square core at 50 percent, because its macro is taller than the core's side, so it gets a tall core. ``gt_tpg`` at 50 percent left 15 percent of the die over the routing capacity in global routing, and the flow stopped. ``gt_evb`` got a smaller die while its inputs still had the block's port delays, to shorten the clock tree whose latency hold buffers had to cover on every input. It keeps it, because the layouts with the launching latency were made with it.
+
+Port delays of the unit tops
+----------------------------
+
+In the block, most inputs of a unit are driven by registers of other units, and these see the clock only after the block's own tree. A unit top under the block's port delays gets such an input 50 ps after the ideal clock edge, while its own registers see the clock after the unit's tree, so every path from the input needs hold buffers for nearly the whole tree latency. In ``gt_l1b`` and ``gt_evb`` the trees are long enough that hold repair reached its buffer limit with paths still short.
+
+For these two units the SDC adds a stated launching latency to the minimum delay of every input that another unit drives in ``gt_top``, so the input changes no earlier than that latency plus 50 ps after the edge. A register that launches into the unit sits on the same tree in the block, so the figure must be no later than the earliest register clock, of a flop or of a macro, in the unit's own layout. The chip ports (``m_axis_tready`` of ``gt_evb``) and ``rst_n`` keep 50 ps, no maximum delay changes, and ``gt_top`` and the other nine units get exactly the constraints they had before. No output of the driving units reaches these inputs from a chip port through logic alone, which was checked on the RTL of ``gt_csr``, ``gt_rin``, ``gt_srp`` and ``gt_evb``, so every such input is launched by a register. The 50 ps that follow the launching clock are still the block's figure for the neighbour's clock-to-output time, and the sending unit's outputs are not checked against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 14 14 50
+
+   * - Unit
+     - Launching latency (ps)
+     - Earliest register clock, WC (ps)
+     - Earliest register clock, BC (ps)
+     - Inputs driven by other units
+   * - gt_l1b
+     - 60
+     - 124.3
+     - 79.2
+     - ``tcd_timing``, ``tcd_throttle``, ``csr_readout_cfg``, ``csr_inject``, ``tpg_l1b_prim``, ``tpg_l1b_valid``, ``tet_l1b_sums``, ``tet_l1b_valid``, ``srp_l1b_flags``, ``srp_l1b_valid``, ``evb_l1b_release`` and ``evb_l1b_desc_pop`` (1,715 bits)
+   * - gt_evb
+     - 110
+     - 214.9
+     - 134.9
+     - ``tcd_timing``, ``csr_readout_cfg``, ``rin_evb_close``, ``rin_evb_close_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt``, ``rin_evb_rd_valid``, ``rin_evb_rd_data``, ``rin_evb_rd_double``, ``l1b_evb_desc`` and ``l1b_evb_desc_valid`` (7,195 bits)
+
+The earliest register clocks are those of the run in the results table. In both units a macro's clock pin is the earliest at BC.
+
+SDC port delays have no corner. The router times separate constraints per corner only as separate modes, each read with ``read_sdc -mode`` and tied to a corner by ``define_scene -mode``, while the flow defines its corners with ``define_corners`` in one mode and passes one SDC from step to step. In a trial in the router, ``read_sdc -mode`` on a new mode replaced the flow's mode and dropped its constraints, and a second ``define_scene BC`` added a scene beside the flow's own. One figure therefore serves both corners, and BC, where the tree is faster, bounds it. The figure is written as part of the minimum input delay, so the worst hold path from an input shows 110 ps of input delay in ``gt_l1b`` and 160 ps in ``gt_evb``, at both corners.
+
+The clock tree step looks at the data paths, so the tree changes with the constraints even on the same netlist and placement. The earliest register clock of ``gt_evb`` at BC was 173 ps with the block's port delays and 129 ps with 140 ps stated, and that of ``gt_l1b`` was 84 ps and 76 ps with 80 ps stated. Each figure is therefore set below every earliest clock measured, and ``pnr/check.py`` compares it with the layout of each run. The flow gives the same layout for the same inputs. ``gt_l1b`` and ``gt_evb`` came out of the full run exactly as in their last trials, and ``gt_l1b`` had been laid out twice alike before.
 
 Results
 -------
@@ -156,17 +190,17 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - Minutes
      - Routed netlist
    * - gt_tcd
-     - 888
+     - 1,059
      - 0
-     - 123
-     - 62
-     - 1182.1
-     - 32.3
-     - 1491.5
+     - 144
+     - 60
+     - 569.4
+     - 33.0
+     - 788.2
      - 20.1
      - 0
      - yes
-     - 0.6
+     - 1.1
      - equivalent
    * - gt_lrx
      - 1,625
@@ -179,98 +213,98 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 19.2
      - 0
      - yes
-     - 0.7
+     - 1.1
      - equivalent
    * - gt_tet
-     - 4,320
+     - 5,127
      - 0
-     - 571
-     - 61
-     - 609.1
-     - 44.9
-     - 1217.3
+     - 659
+     - 63
+     - 879.1
+     - 45.0
+     - 1341.3
      - 19.4
      - 0
      - yes
-     - 0.7
+     - 1.1
      - equivalent
    * - gt_ttx
-     - 5,713
+     - 6,297
      - 0
-     - 731
-     - 68
-     - 1341.7
-     - 50.9
-     - 1637.6
-     - 19.0
+     - 776
+     - 72
+     - 1334.0
+     - 35.7
+     - 1620.4
+     - 5.8
      - 0
      - yes
-     - 0.7
+     - 1.1
      - equivalent
    * - gt_rin
-     - 8,403
+     - 8,421
      - 1
      - 2,557
      - 43
-     - 684.3
-     - 61.5
-     - 843.5
-     - 19.9
+     - 658.4
+     - 65.2
+     - 829.1
+     - 20.1
      - 0
      - yes
-     - 0.8
+     - 1.2
      - equivalent
    * - gt_srp
-     - 35,824
+     - 36,235
      - 0
-     - 4,581
+     - 4,578
      - 66
-     - 929.9
-     - 65.5
-     - 1363.4
+     - 819.1
+     - 65.4
+     - 1328.6
      - 19.5
      - 0
      - yes
-     - 1.0
+     - 1.8
      - equivalent
    * - gt_l1b
-     - 50,264
+     - 52,313
      - 15
-     - 44,779
+     - 44,786
      - 53
-     - 19.2
-     - **-127.2**
-     - 633.5
-     - **-89.8**
+     - 315.6
+     - 59.7
+     - 684.0
+     - 3.7
      - 0
      - yes
-     - 2.3
+     - 3.5
      - equivalent
    * - gt_csr
-     - 133,817
+     - 130,618
      - 2
-     - 21,752
-     - 59
-     - 444.4
-     - 65.0
-     - 1131.2
-     - 19.9
+     - 21,315
+     - 57
+     - 905.3
+     - 65.3
+     - 1384.4
+     - 19.2
      - 0
      - yes
-     - 2.6
+     - 6.1
      - equivalent
    * - gt_evb
-     - 222,422
+     - 226,114
      - 8
-     - 51,002
+     - 51,243
      - 77
-     - 375.4
-     - 38.5
-     - 758.0
-     - **-15.8**
+     - 581.8
+     - 41.9
+     - 796.9
+     - 7.6
      - 0
      - yes
-     - 4.8
+     - 11.1
      - equivalent
    * - gt_bxa
      - 247,589
@@ -283,84 +317,103 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 17.0
      - 0
      - yes
-     - 4.6
+     - 8.1
      - equivalent
    * - gt_tpg
-     - 307,287
+     - 360,438
      - 0
-     - 40,918
-     - 44
-     - 466.5
-     - 48.3
-     - 1192.2
-     - 14.7
+     - 47,628
+     - 46
+     - **-62.4**
+     - 47.0
+     - 950.3
+     - 15.3
      - 0
      - yes
-     - 16.0
+     - 27.5
      - equivalent
 
-The whole run took 40 minutes. Nine units pass. ``gt_l1b`` and ``gt_evb`` miss hold, and ``make pnr`` fails on them.
+The run was made on commit 54c64b5, whose RTL is that of b0f367d, and took 81 minutes on a machine shared with other jobs. Ten units pass. ``gt_tpg`` misses setup at WC, and ``make pnr`` fails on it (see `Timing misses`_). Its RTL changed after the previous layout run, which had met setup with 466.5 ps to spare on the older RTL.
 
-Layout was tried with other settings before these were chosen, with ``make pnr-unit PNR_UNIT=<unit> PNR_SETTINGS="..."``.
+Layout was tried with other settings before these were chosen, with ``make pnr-unit PNR_UNIT=<unit> PNR_SETTINGS="..."``, and the launching latency was changed in the SDC between runs. The last six rows were made on the same RTL as the run above. The first of them for each unit is the configuration as it was before the launching latency, and its earliest register clock is where the figure started.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 30 60
+   :widths: 10 24 12 54
 
    * - Unit
      - Utilization, density, hold margin
+     - Launching latency
      - Result
    * - gt_rin
      - 50, 0.60, 0 ps
+     - none
      - floorplan refused, the 84 um macro does not fit a 69 um core
    * - gt_l1b
      - 50, 0.60, 0 ps
+     - none
      - routed, WC hold -277.1 ps, BC hold -168.6 ps, WC setup 27.1 ps
    * - gt_l1b
      - 70, 0.70, 0 ps
+     - none
      - routed, WC hold -360.8 ps, BC hold -196.0 ps
    * - gt_evb
      - 50, 0.60, 0 ps
+     - none
      - routed, WC hold -26.3 ps, BC hold -35.4 ps
    * - gt_evb
      - 65, 0.70, 0 ps
+     - none
      - routed, WC hold 18.1 ps, BC hold -13.0 ps into a block FIFO macro
    * - gt_bxa
      - 50, 0.60, 0 ps
+     - none
      - routed, BC hold -0.4 ps into the histogram macro
    * - gt_bxa
      - 50, 0.60, 20 ps
+     - none
      - passes, same figures as the table above
    * - gt_tpg
      - 50, 0.60, 20 ps
+     - none
      - global routing stopped on congestion after 28 minutes
    * - gt_tpg
      - 35, 0.50, 20 ps
+     - none
+     - passes, same figures as the table above
+   * - gt_l1b
+     - 50, 0.60, 20 ps
+     - none
+     - routed, WC hold -134.7 ps, BC hold -85.1 ps, hold repair at its buffer limit; earliest register clock 137.4 ps at WC and 83.5 ps at BC
+   * - gt_l1b
+     - 50, 0.60, 20 ps
+     - 80 ps
+     - routed, WC hold 61.2 ps, BC hold 15.8 ps, but the earliest register clock at BC came out at 75.5 ps, under the figure
+   * - gt_l1b
+     - 50, 0.60, 20 ps
+     - 60 ps
+     - passes, same figures as the table above, twice
+   * - gt_evb
+     - 65, 0.70, 20 ps
+     - none
+     - routed, WC hold 21.8 ps, BC hold -20.5 ps into a block FIFO macro, hold repair at its buffer limit; earliest register clock 307.0 ps at WC and 172.9 ps at BC
+   * - gt_evb
+     - 65, 0.70, 20 ps
+     - 140 ps
+     - routed, WC hold 60.6 ps, BC hold 13.9 ps, but the earliest register clock at BC came out at 128.8 ps, under the figure
+   * - gt_evb
+     - 65, 0.70, 20 ps
+     - 110 ps
      - passes, same figures as the table above
 
 Timing misses
 -------------
 
-Both misses are hold misses, and in both units the timing repair stopped at its buffer limit, a fixed share of the design's cells, with paths still short. The SDC gives every input a minimum delay of 50 ps from the clock edge at the port, while the registers see the clock only after the unit's own clock tree. Each path from an input port therefore needs hold buffers for nearly the whole tree latency, and in these two units the tree is long. In the block, most of these inputs come from registers of other units on the same tree, so the unit's SDC is pessimistic there, but it is the block's SDC and is used as written.
+``gt_tpg`` misses setup at WC by 62.4 ps, on the path from input ``bxa_tpg_valid`` to ``g_engine[7].u_engine.map_ring_q[43]``. The input arrives at 781 ps, 30 percent of the period, and the path then runs through 42 hold buffers. Hold repair put them there for the short paths from the inputs into the same registers, because the unit's registers see the clock 371 to 461 ps after the edge at WC while its inputs keep the block's 50 ps minimum delay (the worst of these paths, from ``csr_tpg_cfg[1156]``, now has 284.0 ps of hold slack at WC and 103.6 ps at BC). Hold repair stopped at its buffer limit after the clock tree, and after global routing it reported rows too full to place more hold cells without cost to setup. This RTL of ``gt_tpg`` was laid out once, in the run above. Every input of ``gt_tpg`` (``csr_tpg_cfg``, ``bxa_tpg_aligned`` and ``bxa_tpg_valid``) is driven by another unit, so a launching latency as for ``gt_l1b`` and ``gt_evb`` would apply to it, under its earliest register clock of 371.3 ps at WC and 225.9 ps at BC. It was not tried.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 12 48
+No other unit misses setup or hold in the run above. The hold misses of ``gt_l1b`` came from its input ports and closed with the launching latency. The miss of ``gt_evb`` into the write data of a block FIFO macro closed with it as well, with no change of the configuration. In the layout with the launching latency the tree brings the clock to the block FIFO macros before it reaches the builder registers (220.3 ps against 229.6 ps at BC on the worst such path), where it had come 16 ps after them, and the worst write-data path now has 14.0 ps of hold slack at BC. The macro placement that keeps the registers of ``gt_l1b`` together was not needed and was not tried.
 
-   * - Unit
-     - Clock tree as built
-     - Worst hold
-     - Worst path
-   * - gt_l1b
-     - latency 234 to 556 ps, skew 322 ps, 15 macros over 39,000 um2 of an 85,000 um2 core
-     - WC -127.2 ps, BC -89.8 ps
-     - from port ``tpg_l1b_prim[329]`` to ``u_lbuf.prim_index_q[9]``, whose clock arrives at 484 ps
-   * - gt_evb
-     - latency 335 to 363 ps, skew 28 ps
-     - BC -15.8 ps (WC met)
-     - from ``u_core.g_builder[0].u_build.write_data_q[56]`` to pin ``wd_in[56]`` of the block FIFO macro of builder 0, whose hold time is 50 ps at both corners
-
-The best figures are those of the results table, which came from the configuration as committed. ``gt_l1b`` and ``gt_evb`` were each tried twice before with other settings, and no attempt met hold. A shorter clock tree, from a macro placement that keeps the registers together, or port delays stated against the tree would remove most of the padding. Neither was tried, because the first is floorplanning by hand and the second changes the constraints.
+The margins left are small. The worst BC hold of ``gt_l1b`` is 3.7 ps, into the write data of a latency-buffer macro, and that of ``gt_evb`` is 7.6 ps, between two builder registers. In both units hold repair still stopped at its buffer limit, after the clock tree and after global routing. The flow gives the same layout for the same inputs, but a change of the RTL or of the constraints of these units can bring a hold miss back.
 
 Not run
 -------
