@@ -41,6 +41,12 @@ switch -- [current_design] {
       rin_evb_rd_valid rin_evb_rd_data rin_evb_rd_double l1b_evb_desc l1b_evb_desc_valid
     }
   }
+  gt_tpg {
+    # earliest register clock 371 ps at WC and 226 ps at BC in one layout, whose input paths
+    # took so many hold buffers that setup missed
+    set launch_latency 180
+    set unit_inputs {csr_tpg_cfg bxa_tpg_aligned bxa_tpg_valid}
+  }
   default {
     set unit_inputs {}
   }
