@@ -26,7 +26,7 @@ A missing report, section or figure, a line that cannot be read and a check that
 Units
 -----
 
-Every unit type is synthesized alone, and the cell counts below are those of the run in the results table. All eleven fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
+Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units. All twelve fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +49,7 @@ Every unit type is synthesized alone, and the cell counts below are those of the
      -
      - adder tree of the total energy
    * - gt_ttx
-     - 3,595
+     - 4,828
      -
      - output lanes with CRC-16
    * - gt_rin
@@ -60,16 +60,20 @@ Every unit type is synthesized alone, and the cell counts below are those of the
      - 23,748
      -
      - halo ports and the 3 x 3 dilation
+   * - gt_clu
+     - 30,603
+     -
+     - cluster finder, seeds, 3 x 3 sums, isolation and compaction, all in flops
    * - gt_l1b
-     - 29,186
-     - 15
-     - latency buffer and L1A FIFO, the unit with the most macros
+     - 36,036
+     - 20
+     - latency buffer with the candidate column and L1A FIFO, the unit with the most macros
    * - gt_csr
      - 100,656
      - 2
      - registers, counters and scrub, with the spy buffer macros
    * - gt_evb
-     - 139,391
+     - 139,685
      - 8
      - event builder with its block FIFO macros
    * - gt_bxa
@@ -121,8 +125,8 @@ Configuration
      - 2 um
      -
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
-     - a path into the histogram macro of gt_bxa met hold at repair and missed it by 0.4 ps at BC after extraction
+     - 20 ps, gt_l1b 10 ps
+     - a path into the histogram macro of gt_bxa met hold at repair and missed it by 0.4 ps at BC after extraction. At 20 ps the repair of gt_l1b with the candidate column reached its buffer limit with input paths still short
    * - ``PRE_FLOORPLAN_TCL``, ``PRE_GLOBAL_PLACE_TCL``
      - ``pnr/data_pins.tcl``
      - recovery and removal checks are off before placement, so only data pins are timed while reset nets are unbuffered (a unit's ``rst_n`` is a port and false-pathed anyway)
@@ -405,6 +409,140 @@ Layout was tried with other settings before these were chosen, with ``make pnr-u
      - 65, 0.70, 20 ps
      - 110 ps
      - passes, same figures as the table above
+
+Cluster finder units
+--------------------
+
+The cluster finder adds ``gt_clu`` and changes three units that are laid out. ``gt_ttx`` gets lane 2, ``gt_l1b`` the candidate column in four more fakeram7_256x256 and an L1A FIFO of four fakeram7_64x256, and ``gt_evb`` the candidate block of its output handler. These four units were laid out on the cluster finder RTL in one run of ``make pnr PNR_UNITS="clu ttx l1b evb"``, with the RTL, configuration and SDC of commit 0a6b4c1 (later commits change only the constraints of ``gt_tpg``). The other units were not laid out again on this RTL, although ``gt_csr`` also changes with the feature, by the staged settings of the cluster finder. The columns are those of the results table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 6 8 8 7 7 7 7 5 6 6 11
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - gt_ttx
+     - 7,681
+     - 0
+     - 997
+     - 69
+     - 1322.7
+     - 63.3
+     - 1606.6
+     - 19.3
+     - 0
+     - yes
+     - 1.2
+     - equivalent
+   * - gt_clu
+     - 39,130
+     - 0
+     - 5,077
+     - 59
+     - 689.0
+     - 59.0
+     - 1363.2
+     - 18.3
+     - 0
+     - yes
+     - 2.9
+     - equivalent
+   * - gt_l1b
+     - 66,438
+     - 20
+     - 59,291
+     - 53
+     - 182.6
+     - 56.8
+     - 646.7
+     - 16.1
+     - 0
+     - yes
+     - 4.0
+     - equivalent
+   * - gt_evb
+     - 213,731
+     - 8
+     - 49,865
+     - 75
+     - 546.5
+     - 51.4
+     - 773.1
+     - 6.3
+     - 0
+     - yes
+     - 11.5
+     - equivalent
+
+The run took 32 minutes on a machine shared with other jobs, and all four units pass. The worst BC hold of ``gt_evb`` is into the write data of a block FIFO macro, from ``u_core.g_builder[3].u_build.write_data_q[235]``, with 6.3 ps to spare.
+
+The inputs ``clu_l1b_cand`` and ``clu_l1b_valid`` of ``gt_l1b`` are driven by registers of ``gt_clu``, so the SDC lists them with the other unit-driven inputs of ``gt_l1b`` and they get its launching latency. The candidate column makes the clock tree of ``gt_l1b`` longer, 344 to 616 ps at WC after the clock tree step, and its earliest register clock, the clock pin of a latency-buffer macro, later. With the 60 ps of the smaller layout, hold repair reached its buffer limit with the input paths short by up to 210.4 ps at WC. The stated figure is now 150 ps, under every earliest register clock measured at BC on this RTL (166.2 to 182.1 ps in three layouts). The hold margin of ``gt_l1b`` was also lowered to 10 ps, because at 20 ps the repair still ran out of buffers. ``gt_clu`` and ``gt_ttx`` meet hold with the 50 ps of a chip port on every input, so the SDC states no launching latency for them, and ``gt_evb`` keeps its 110 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 14 14 50
+
+   * - Unit
+     - Launching latency (ps)
+     - Earliest register clock, WC (ps)
+     - Earliest register clock, BC (ps)
+     - Inputs driven by other units
+   * - gt_ttx
+     - none
+     - 78.4
+     - 48.1
+     - ``bxa_capture``, ``tpg_ttx_prim``, ``tpg_ttx_valid``, ``tet_ttx_sums``, ``tet_ttx_valid``, ``clu_ttx_cand`` and ``clu_ttx_valid`` (643 bits)
+   * - gt_clu
+     - none
+     - 135.1
+     - 82.0
+     - ``csr_clu_cfg``, ``tpg_clu_et``, ``tpg_clu_et_valid``, ``tpg_clu_prim`` and ``tpg_clu_prim_valid`` (952 bits)
+   * - gt_l1b
+     - 150
+     - 265.0
+     - 166.2
+     - those of the release, with ``clu_l1b_cand`` and ``clu_l1b_valid`` (1,877 bits)
+   * - gt_evb
+     - 110
+     - 307.2
+     - 185.4
+     - those of the release (7,195 bits)
+
+The earliest register clocks are those of the run above. Only ``gt_l1b`` was tried with other settings on this RTL. ``gt_clu``, ``gt_ttx`` and ``gt_evb`` passed in the first run of the four with the figures above, and ``gt_l1b`` came out of the final run exactly as in its last trial.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 12 54
+
+   * - Unit
+     - Utilization, density, hold margin
+     - Launching latency
+     - Result
+   * - gt_l1b
+     - 50, 0.60, 20 ps
+     - 60 ps
+     - routed, WC hold -210.4 ps, BC hold -109.6 ps, every failing path from an input port, hold repair at its buffer limit; earliest register clock 280.4 ps at WC and 182.1 ps at BC
+   * - gt_l1b
+     - 50, 0.60, 20 ps
+     - 150 ps
+     - routed, WC hold -4.6 ps and WC setup -25.3 ps, both from input ``srp_l1b_valid`` into ``u_lbuf.flag_code_q``, hold repair at its buffer limit; earliest register clock 269.4 ps at WC and 170.3 ps at BC
+   * - gt_l1b
+     - 50, 0.60, 10 ps
+     - 150 ps
+     - passes, same figures as the table above
+
+The setup miss of the second trial is not a long path in the RTL. ``srp_l1b_valid`` is the enable of the 198 registers of ``u_lbuf.flag_code_q``, and the repair left 16 hold buffers and a chain of 51 buffers and inverters on its way to the last of them, which arrived 25.3 ps late.
 
 Timing misses
 -------------
