@@ -59,7 +59,7 @@ async def hysteresis_at_both_levels(dut):
     start = 76
 
     def commands(plan, rng):
-        # hover: L1As every 5 crossings, the output released for 17 crossings and held for 13
+        # hover: L1As every 5 crossings, the output released for 19 crossings and held for 11
         for k in range(48):
             plan.add(start + 5 * k, L1A)
         marks["stop"] = start + 5 * 48
@@ -77,16 +77,15 @@ async def hysteresis_at_both_levels(dut):
         strobes = plan.strobes
         plan.strobes = lambda: {**strobes(), misplaced: 0}
 
-    # without packets every normal event times out two crossings after its L1A and gives 20 beats,
+    # without packets every normal event times out two crossings after its L1A and gives 22 beats,
     # so the readout links do not limit the output rate
     run = await traffic_run(dut, setup(), salt=51, crossings=720, commands=commands, stall=0, marks=False,
                             source=SparseSource(51, occupancy=0.0), mutate=no_packet, flush=True)
     plan = run.plan
-    # about 11 entries after the first hold and 8 after each release, then 17 after a long hold and
-    # 14 after each release, then drained
+    # the fill rises through both levels while the output is held and falls on every release
     schedule = [(start - 2, SINK_HOLD)]
     for first in (start + 57, start + 87, start + 117, start + 179, start + 209):
-        schedule += [(first, SINK_READY), (first + 17, SINK_HOLD)]
+        schedule += [(first, SINK_READY), (first + 19, SINK_HOLD)]
     schedule += [(start + 239, SINK_READY), (marks["fill"] - 2, SINK_HOLD), (marks["resync"] + 2, SINK_RANDOM)]
     start_sink_schedule(run, [(plan.cycle(index), mode, 25 if mode == SINK_RANDOM else 0)
                               for index, mode in schedule])
