@@ -418,30 +418,30 @@ Measured coverage
      - Branches
      - %
    * - bxa
-     - 266 of 269
+     - 273 of 276
      - 98.9
-     - 111 of 115
-     - 96.5
+     - 113 of 117
+     - 96.6
    * - common
-     - 106 of 106
-     - 100.0
-     - 42 of 42
-     - 100.0
+     - 105 of 116
+     - 90.5
+     - 42 of 44
+     - 95.5
    * - csr
-     - 601 of 601
+     - 610 of 610
      - 100.0
-     - 169 of 169
+     - 173 of 173
      - 100.0
    * - evb
-     - 848 of 851
+     - 851 of 854
      - 99.6
-     - 329 of 330
+     - 335 of 336
      - 99.7
    * - l1b
-     - 382 of 388
-     - 98.5
-     - 155 of 157
-     - 98.7
+     - 397 of 398
+     - 99.7
+     - 171 of 175
+     - 97.7
    * - lrx
      - 78 of 78
      - 100.0
@@ -450,32 +450,32 @@ Measured coverage
    * - rin
      - 295 of 295
      - 100.0
-     - 127 of 127
+     - 124 of 124
      - 100.0
    * - srp
-     - 147 of 147
+     - 172 of 172
      - 100.0
-     - 57 of 57
+     - 67 of 67
      - 100.0
    * - tcd
-     - 104 of 104
+     - 110 of 110
      - 100.0
      - 37 of 37
      - 100.0
    * - tet
-     - 76 of 76
+     - 75 of 75
      - 100.0
-     - 27 of 27
+     - 21 of 21
      - 100.0
    * - top
-     - 22 of 22
+     - 38 of 38
      - 100.0
-     - none
-     -
+     - 4 of 4
+     - 100.0
    * - tpg
-     - 246 of 246
+     - 279 of 279
      - 100.0
-     - 88 of 88
+     - 93 of 93
      - 100.0
    * - ttx
      - 67 of 67
@@ -483,12 +483,12 @@ Measured coverage
      - 29 of 29
      - 100.0
    * - all
-     - 3,238 of 3,250
-     - 99.6
-     - 1,204 of 1,211
-     - 99.4
+     - 3,350 of 3,368
+     - 99.5
+     - 1,242 of 1,253
+     - 99.1
 
-``rtl/pkg`` holds no code that Verilator counts. All 88 cover points were hit. The points left
+``rtl/pkg`` holds no code that Verilator counts. All 90 cover points were hit. The points left
 uncovered are the saturation of a gap-detector run length, the histogram's reduction of a window
 start beyond the orbit length and its orbit-length clamps, a saturated owed count and the merge of
 two lost or flushed runs in the latency buffer's run queue, and the default arm of the output
