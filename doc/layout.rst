@@ -139,7 +139,7 @@ Port delays of the unit tops
 
 In the block, most inputs of a unit are driven by registers of other units, and these see the clock only after the block's own tree. A unit top under the block's port delays gets such an input 50 ps after the ideal clock edge, while its own registers see the clock after the unit's tree, so every path from the input needs hold buffers for nearly the whole tree latency. In ``gt_l1b`` and ``gt_evb`` the trees are long enough that hold repair reached its buffer limit with paths still short.
 
-For these two units the SDC adds a stated launching latency to the minimum delay of every input that another unit drives in ``gt_top``, so the input changes no earlier than that latency plus 50 ps after the edge. A register that launches into the unit sits on the same tree in the block, so the figure must be no later than the earliest register clock, of a flop or of a macro, in the unit's own layout. The chip ports (``m_axis_tready`` of ``gt_evb``) and ``rst_n`` keep 50 ps, no maximum delay changes, and ``gt_top`` and the other nine units get exactly the constraints they had before. No output of the driving units reaches these inputs from a chip port through logic alone, which was checked on the RTL of ``gt_csr``, ``gt_rin``, ``gt_srp`` and ``gt_evb``, so every such input is launched by a register. The 50 ps that follow the launching clock are still the block's figure for the neighbour's clock-to-output time, and the sending unit's outputs are not checked against it.
+For ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` the SDC adds a stated launching latency to the minimum delay of every input that another unit drives in ``gt_top``, so the input changes no earlier than that latency plus 50 ps after the edge. A register that launches into the unit sits on the same tree in the block, so the figure must be no later than the earliest register clock, of a flop or of a macro, in the unit's own layout. The chip ports (``m_axis_tready`` of ``gt_evb``) and ``rst_n`` keep 50 ps, no maximum delay changes, and ``gt_top`` and the other eight units get exactly the constraints they had before. No output of the driving units reaches these inputs from a chip port through logic alone, which was checked on the RTL of ``gt_csr``, ``gt_rin``, ``gt_srp`` and ``gt_evb``, so every such input is launched by a register. The 50 ps that follow the launching clock are still the block's figure for the neighbour's clock-to-output time, and the sending unit's outputs are not checked against it.
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +160,11 @@ For these two units the SDC adds a stated launching latency to the minimum delay
      - 214.9
      - 134.9
      - ``tcd_timing``, ``csr_readout_cfg``, ``rin_evb_close``, ``rin_evb_close_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt``, ``rin_evb_rd_valid``, ``rin_evb_rd_data``, ``rin_evb_rd_double``, ``l1b_evb_desc`` and ``l1b_evb_desc_valid`` (7,195 bits)
+   * - gt_tpg
+     - 180
+     - 373.2
+     - 226.6
+     - ``csr_tpg_cfg``, ``bxa_tpg_aligned`` and ``bxa_tpg_valid``, every input but the clock and ``rst_n``
 
 The earliest register clocks are those of the run in the results table. In both units a macro's clock pin is the earliest at BC.
 
@@ -200,7 +205,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 20.1
      - 0
      - yes
-     - 1.1
+     - 1.3
      - equivalent
    * - gt_lrx
      - 1,625
@@ -213,7 +218,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 19.2
      - 0
      - yes
-     - 1.1
+     - 1.0
      - equivalent
    * - gt_tet
      - 5,127
@@ -226,7 +231,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 19.4
      - 0
      - yes
-     - 1.1
+     - 1.2
      - equivalent
    * - gt_ttx
      - 6,297
@@ -239,7 +244,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 5.8
      - 0
      - yes
-     - 1.1
+     - 1.2
      - equivalent
    * - gt_rin
      - 8,421
@@ -252,7 +257,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 20.1
      - 0
      - yes
-     - 1.2
+     - 1.3
      - equivalent
    * - gt_srp
      - 36,235
@@ -265,7 +270,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 19.5
      - 0
      - yes
-     - 1.8
+     - 2.2
      - equivalent
    * - gt_l1b
      - 52,313
@@ -278,7 +283,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 3.7
      - 0
      - yes
-     - 3.5
+     - 5.1
      - equivalent
    * - gt_csr
      - 130,618
@@ -291,7 +296,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 19.2
      - 0
      - yes
-     - 6.1
+     - 10.2
      - equivalent
    * - gt_evb
      - 226,114
@@ -304,7 +309,7 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 7.6
      - 0
      - yes
-     - 11.1
+     - 10.5
      - equivalent
    * - gt_bxa
      - 247,589
@@ -317,23 +322,23 @@ Each row is from one ``make pnr`` run of the whole unit list. Cells count every 
      - 17.0
      - 0
      - yes
-     - 8.1
+     - 11.0
      - equivalent
    * - gt_tpg
-     - 360,438
+     - 329,117
      - 0
-     - 47,628
-     - 46
-     - **-62.4**
-     - 47.0
-     - 950.3
-     - 15.3
+     - 44,302
+     - 43
+     - 621.9
+     - 42.1
+     - 1258.0
+     - 15.8
      - 0
      - yes
-     - 27.5
+     - 19.5
      - equivalent
 
-The run was made on commit 54c64b5, whose RTL is that of b0f367d, and took 81 minutes on a machine shared with other jobs. Ten units pass. ``gt_tpg`` misses setup at WC, and ``make pnr`` fails on it (see `Timing misses`_). Its RTL changed after the previous layout run, which had met setup with 466.5 ps to spare on the older RTL.
+The run was made on commit 58f9e6c, whose RTL is that of b0f367d, with ``gt_tpg`` first in ``PNR_UNITS``, on a machine shared with other jobs. The disk filled while it laid out ``gt_evb`` and ``gt_bxa``, whose reports were then missing, so these two were laid out again on the same commit with ``make pnr-unit``, and their rows are from those runs. All eleven units pass. An earlier run of the whole list on commit 54c64b5, before ``gt_tpg`` had a launching latency, gave the same figures for the other ten units and a WC setup miss of 62.4 ps in ``gt_tpg`` (see `Timing misses`_).
 
 Layout was tried with other settings before these were chosen, with ``make pnr-unit PNR_UNIT=<unit> PNR_SETTINGS="..."``, and the launching latency was changed in the SDC between runs. The last six rows were made on the same RTL as the run above. The first of them for each unit is the configuration as it was before the launching latency, and its earliest register clock is where the figure started.
 
@@ -405,13 +410,21 @@ Layout was tried with other settings before these were chosen, with ``make pnr-u
      - 65, 0.70, 20 ps
      - 110 ps
      - passes, same figures as the table above
+   * - gt_tpg
+     - 35, 0.50, 20 ps
+     - none
+     - routed, WC setup -62.4 ps from input ``bxa_tpg_valid`` through 42 hold buffers, hold repair at its buffer limit; earliest register clock 371.3 ps at WC and 225.9 ps at BC
+   * - gt_tpg
+     - 35, 0.50, 20 ps
+     - 180 ps
+     - passes, same figures as the table above
 
 Timing misses
 -------------
 
-``gt_tpg`` misses setup at WC by 62.4 ps, on the path from input ``bxa_tpg_valid`` to ``g_engine[7].u_engine.map_ring_q[43]``. The input arrives at 781 ps, 30 percent of the period, and the path then runs through 42 hold buffers. Hold repair put them there for the short paths from the inputs into the same registers, because the unit's registers see the clock 371 to 461 ps after the edge at WC while its inputs keep the block's 50 ps minimum delay (the worst of these paths, from ``csr_tpg_cfg[1156]``, now has 284.0 ps of hold slack at WC and 103.6 ps at BC). Hold repair stopped at its buffer limit after the clock tree, and after global routing it reported rows too full to place more hold cells without cost to setup. This RTL of ``gt_tpg`` was laid out once, in the run above. Every input of ``gt_tpg`` (``csr_tpg_cfg``, ``bxa_tpg_aligned`` and ``bxa_tpg_valid``) is driven by another unit, so a launching latency as for ``gt_l1b`` and ``gt_evb`` would apply to it, under its earliest register clock of 371.3 ps at WC and 225.9 ps at BC. It was not tried.
+In the run on commit 54c64b5, ``gt_tpg`` missed setup at WC by 62.4 ps, on the path from input ``bxa_tpg_valid`` to ``g_engine[7].u_engine.map_ring_q[43]``. The input arrives at 781 ps, 30 percent of the period, and that path ran through 42 hold buffers, which hold repair had put there for the short paths from the inputs into the same registers, because the unit's registers see the clock 371 to 461 ps after the edge at WC while its inputs had the block's 50 ps minimum delay. Every input of ``gt_tpg`` is driven by another unit, so it was given a launching latency of 180 ps, under its earliest register clock of 371.3 ps at WC and 225.9 ps at BC, and in the run above it meets setup with 621.9 ps to spare at WC.
 
-No other unit misses setup or hold in the run above. The hold misses of ``gt_l1b`` came from its input ports and closed with the launching latency. The miss of ``gt_evb`` into the write data of a block FIFO macro closed with it as well, with no change of the configuration. In the layout with the launching latency the tree brings the clock to the block FIFO macros before it reaches the builder registers (220.3 ps against 229.6 ps at BC on the worst such path), where it had come 16 ps after them, and the worst write-data path now has 14.0 ps of hold slack at BC. The macro placement that keeps the registers of ``gt_l1b`` together was not needed and was not tried.
+No unit misses setup or hold in the run above. The hold misses of ``gt_l1b`` came from its input ports and closed with the launching latency. The miss of ``gt_evb`` into the write data of a block FIFO macro closed with it as well, with no change of the configuration. In the layout with the launching latency the tree brings the clock to the block FIFO macros before it reaches the builder registers (220.3 ps against 229.6 ps at BC on the worst such path), where it had come 16 ps after them, and the worst write-data path now has 14.0 ps of hold slack at BC. The macro placement that keeps the registers of ``gt_l1b`` together was not needed and was not tried.
 
 The margins left are small. The worst BC hold of ``gt_l1b`` is 3.7 ps, into the write data of a latency-buffer macro, and that of ``gt_evb`` is 7.6 ps, between two builder registers. In both units hold repair still stopped at its buffer limit, after the clock tree and after global routing. The flow gives the same layout for the same inputs, but a change of the RTL or of the constraints of these units can bring a hold miss back.
 
