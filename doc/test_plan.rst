@@ -499,26 +499,31 @@ Measured coverage
      - 98.9
      - 113 of 117
      - 96.6
+   * - clu
+     - 230 of 231
+     - 99.6
+     - 44 of 45
+     - 97.8
    * - common
      - 105 of 116
      - 90.5
      - 42 of 44
      - 95.5
    * - csr
-     - 610 of 610
+     - 614 of 614
      - 100.0
      - 173 of 173
      - 100.0
    * - evb
-     - 851 of 854
-     - 99.6
-     - 335 of 336
+     - 869 of 872
+     - 99.7
+     - 343 of 344
      - 99.7
    * - l1b
-     - 397 of 398
-     - 99.7
-     - 171 of 175
-     - 97.7
+     - 436 of 437
+     - 99.8
+     - 184 of 188
+     - 97.9
    * - lrx
      - 78 of 78
      - 100.0
@@ -555,17 +560,17 @@ Measured coverage
      - 93 of 93
      - 100.0
    * - ttx
-     - 67 of 67
+     - 83 of 83
      - 100.0
-     - 29 of 29
+     - 35 of 35
      - 100.0
    * - all
-     - 3,350 of 3,368
+     - 3,657 of 3,676
      - 99.5
-     - 1,242 of 1,253
+     - 1,313 of 1,325
      - 99.1
 
-``rtl/pkg`` holds no code that Verilator counts. All 90 cover points were hit. The points left
+``rtl/pkg`` holds no code that Verilator counts. All 106 cover points were hit. The points left
 uncovered are the saturation of a gap-detector run length, the histogram's reduction of a window
 start beyond the orbit length and its orbit-length clamps, a saturated owed count and the merge of
 two lost or flushed runs in the latency buffer's run queue, and the default arm of the output
