@@ -5,26 +5,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from clu_ref import COLS, ET_MAX, TOWERS, candidates
+from packing import et_word, pack, tag_word
 
 LATENCY = 7
 # primitives leave the primitive generator five cycles after the tower energies
 PRIM_DELAY = 5
 RESET_CFG = dict(seed_thr=256, shift=8, iso_frac=26)
-
-
-def pack(fields):
-    value = 0
-    for field, width in fields:
-        value = (value << width) | (field & ((1 << width) - 1))
-    return value
-
-
-def tag_word(tag):
-    return pack([(tag["bc0"], 1), (tag["bunch"], 12), (tag["xing"], 16)])
-
-
-def et_word(tag, error, et):
-    return pack([(tag_word(tag), 29), (error, 32)] + [(e, 16) for e in reversed(et)])
 
 
 def prim_word(tag, error, fine_grain, rng):

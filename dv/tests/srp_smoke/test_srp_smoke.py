@@ -4,6 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from packing import et_word, pack, tag_word
+
 ROWS, COLS = 4, 8
 TOWERS = ROWS * COLS
 PORTS = ["n", "ne", "e", "se", "s", "sw", "w", "nw"]
@@ -13,13 +15,6 @@ OUT_DELAY = 2       # energies to out words
 FLAGS_AFTER_LOOKUP = 3
 HALO_BITS = 21
 RING = 16
-
-
-def pack(fields):
-    value = 0
-    for field, width in fields:
-        value = (value << width) | (field & ((1 << width) - 1))
-    return value
 
 
 def field(word, low, width):
@@ -41,10 +36,6 @@ def out_towers(port):
         "e": [(k, 7) for k in range(4)], "w": [(k, 0) for k in range(4)],
         "ne": [(0, 7)], "se": [(3, 7)], "sw": [(3, 0)], "nw": [(0, 0)],
     }[port]
-
-
-def tag_word(tag):
-    return pack([(tag["bc0"], 1), (tag["bunch"], 12), (tag["xing"], 16)])
 
 
 def cfg_word(low, high, deadline, enable):
@@ -317,8 +308,7 @@ class Bench:
                 et = self.random_energies()
                 error = sum(1 << t for t in range(TOWERS) if rng.random() < error_rate)
                 classes = classify(et, self.low, self.high)
-                self.dut.tpg_srp_et.value = pack(
-                    [(tag_word(tag), 29), (error, 32)] + [(e, 16) for e in reversed(et)])
+                self.dut.tpg_srp_et.value = et_word(tag, error, et)
                 self.dut.tpg_srp_valid.value = 1
                 interest = [classes[t] == HIGH or error >> t & 1 for t in range(TOWERS)]
                 edges = [sum(int(interest[r * COLS + c]) << k for k, (r, c) in
@@ -401,7 +391,7 @@ async def error_tower_forces_neighbourhood(dut):
     bench = Bench(dut, random.Random(5), deadline=1, enable=0, orbit=64)
     await bench.reset()
     tag = dict(bc0=0, bunch=5, xing=0)
-    dut.tpg_srp_et.value = pack([(tag_word(tag), 29), (1 << 12, 32)] + [(0, 16)] * TOWERS)
+    dut.tpg_srp_et.value = et_word(tag, 1 << 12, [0] * TOWERS)
     dut.tpg_srp_valid.value = 1
     await FallingEdge(dut.clk)
     dut.tpg_srp_valid.value = 0

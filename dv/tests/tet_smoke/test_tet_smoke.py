@@ -4,25 +4,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from packing import et_word, pack, tag_word
+
 TOWERS = 32
 LATENCY = 5
 TOTAL_MAX = (1 << 21) - 1
 RESET_CFG = dict(offset=0, window_min=0, window_max=TOTAL_MAX)
-
-
-def pack(fields):
-    value = 0
-    for field, width in fields:
-        value = (value << width) | (field & ((1 << width) - 1))
-    return value
-
-
-def tag_word(tag):
-    return pack([(tag["bc0"], 1), (tag["bunch"], 12), (tag["xing"], 16)])
-
-
-def et_word(tag, error, et):
-    return pack([(tag_word(tag), 29), (error, 32)] + [(e, 16) for e in reversed(et)])
 
 
 def cfg_word(cfg):

@@ -4,18 +4,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from packing import pack
+
 TOWERS = 32
 # from the capture inside the block, a cycle behind the capture phase at the ports
 CAPTURE_TO_OUTPUT = 29
 # arrival window of primitives, sums and candidates after the capture
 EARLIEST, LATEST = 18, 25
-
-
-def pack(fields):
-    value = 0
-    for field, width in fields:
-        value = (value << width) | (field & ((1 << width) - 1))
-    return value
 
 
 def crc16(words_and_widths):
