@@ -113,14 +113,14 @@ Each FIR engine handles one slot per cycle. The strip map select, the tap produc
 
 Compression takes five stages: the compare with every segment start and the choice of segment, the segment select and offset, the partial products of each byte of the offset with each nibble of the slope, their sum, and the base with saturation. The fine-grain bit takes three stages beside it: the partial products of each byte of Et with each nibble of the ratio, their sum together with the best pair, and the compare. The tower stage forms the four adjacent pairs and which pair of each overlapping two is larger, and the fine-grain stage picks the best. The total energy adds pairs of towers, then the quadrants, the total, the offset and the window bits, one stage each.
 
-gt_ttx takes the newest primitives, sums and candidates at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, now five cycles on the primitives and sums and three on the candidates. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 30``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word by word in the same cycles and with its own CRC-16, so the candidates of a crossing leave with its primitives and keep their latency. Lanes 0 and 1 are formed as before, and the one lane valid covers all three.
+gt_ttx takes the newest primitives, sums and candidates at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, five cycles on the primitives and sums and three on the candidates. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 30``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word for word in the same cycles, with its own CRC-16 and under the same lane valid. The candidates of a crossing therefore leave with its primitives and at the same latency.
 
 Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings. The offset and window copies of gt_tet are loaded one stage earlier, as the tagged crossing enters the stage before their use, to keep a select out of the subtract and the compares. The crossing ahead has left the using stage by then, so the effect is the same.
 
 Cluster finder
 ~~~~~~~~~~~~~~
 
-gt_clu handles the 32 towers in parallel and takes seven stages from the tower energies at ``C + 16`` to the candidates at ``C + 23``. No path in a stage holds more than one full-width carry chain or the multiply, and a stage's registers are loaded by the crossing's valid bit. The cycle in the table is the one in which the stage's registers hold the crossing.
+gt_clu works on all 32 towers in parallel and takes seven stages from the tower energies at ``C + 16`` to the candidates at ``C + 23``. No path in a stage holds more than one full-width carry chain or the multiply, and the registers of a stage are loaded by the valid bit of the crossing. The table gives the cycle in which the registers of each stage hold the crossing.
 
 .. list-table::
    :header-rows: 1
@@ -151,13 +151,13 @@ gt_clu handles the 32 towers in parallel and takes seven stages from the tower e
      - C + 23
      - fine-grain bit of each listed seed, candidates out
 
-Each pair of neighbours is compared once. The later tower passes its side of the rule when it is greater, and the earlier tower passes its side when the later one is not greater, so 94 compares serve both the strict and the non-strict test. Sums of three terms use a carry-save step ahead of one carry chain. The core and the isolation are formed for the twelve interior towers only, because a seed on the edge is never isolated. The compare ``256 (E - core) < ISO_FRAC E`` is formed as ``(256 - ISO_FRAC) E < 256 core``, which is exact in integers and leaves no subtract in front of the 9 x 20-bit multiply.
+Each of the 94 pairs of neighbours is compared once. The later tower passes its side of the rule when it is greater, and the earlier tower passes its side when the later one is not greater, so one compare serves both the strict and the non-strict test. Sums of three terms use a carry-save step ahead of one carry chain. The core and the isolation are formed for the twelve interior towers only, because a seed on the edge is never isolated. The compare ``256 (E - core) < ISO_FRAC E`` is formed as ``(256 - ISO_FRAC) E < 256 core``, which is exact in integers and leaves no subtract in front of the 9 x 20-bit multiply.
 
-The positions come from a prefix count, not a sort. A seed's position is the number of seeds before it in tower order, which is the seed count of the rows above plus the seeds to its left in its own row, and each position selects the one tower whose seed holds it. Positions beyond the count select nothing and stay zero. No two seeds touch, so a tile holds at most eight and the count fits in four bits.
+Positions come from a prefix count rather than a sort. The position of a seed is the number of seeds before it in tower order, which is the seed count of the rows above plus the seeds to its left in the same row. Each position selects the one tower whose seed holds it, and positions beyond the count select nothing and stay zero. No two seeds touch, so a tile holds at most eight and the count fits in four bits.
 
-The fine-grain bits arrive with the primitives at ``C + 21``. They are held in a register loaded by the primitives' valid bit, and stage 7 picks the bit of each listed tower by its index.
+The fine-grain bits arrive with the primitives at ``C + 21``. They are held in a register loaded by the valid bit of the primitives, and stage 7 picks the bit of each listed tower by its index.
 
-The seed threshold is copied as the BC0-tagged crossing enters stage 1, for the compare of stage 2, and the shift and isolation fraction as it enters stage 3, for stage 4. The isolation copy holds ``256 - ISO_FRAC``. ``CLU_SEED`` and ``CLU_CFG`` are shadowed words, so the register block scrubs their active copies like every other.
+The seed threshold is copied as the BC0-tagged crossing enters stage 1, for the compare of stage 2. The shift and the isolation fraction are copied as it enters stage 3, for stage 4, and the isolation copy holds ``256 - ISO_FRAC``. ``CLU_SEED`` and ``CLU_CFG`` are shadowed words, and the register block scrubs their active copies as it does every other shadowed word.
 
 Readout path
 ------------
@@ -169,7 +169,7 @@ A block builder starts a slot once its eight links have closed it. It reads the 
 Latency buffer
 ~~~~~~~~~~~~~~
 
-Each crossing's record is kept in three parts, and each part has its own column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
+The record of a crossing is kept in three parts, and each part has a column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
 
 .. list-table::
    :header-rows: 1
@@ -200,18 +200,18 @@ Each crossing's record is kept in three parts, and each part has its own column 
      - C + 21 + 8 D
      - C + 22 + 8 D
 
-Every crossing reads all three columns at the same row in phase 2. A write that falls on that cycle waits one cycle, which a staged part can afford because the next part of its kind comes eight cycles later. Each column thus sees one write and one read per crossing, never two accesses in a cycle, and writes of different parts may share a cycle because they use different macros. The checker bound to ``gt_l1b_lbuf`` asserts the single access for every column.
+Every crossing reads all three columns at the same row in phase 2. A write that falls on that cycle waits one cycle, which a staged part can afford because the next part of its kind comes eight cycles later. Each column therefore sees one write and one read per crossing and never two accesses in a cycle. Writes of different parts may share a cycle because they use different macros. The checker bound to ``gt_l1b_lbuf`` asserts the single access for every column.
 
-The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count and the upper six bits of the crossing tag in word 2. The candidates of a crossing are written about ``8 D - 2`` cycles before its flags, so the smallest legal latency, which waits for the flag part, also finds the candidate part. The checker asserts that a read which finds a crossing's flag part in its row also finds its candidate part there.
+The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count with the upper six bits of the crossing tag in word 2. The candidates of a crossing are written about ``8 D - 2`` cycles before its flags. The smallest legal latency waits for the flag part and therefore also finds the candidate part, and the checker asserts that a read which finds the flag part of a crossing in its row also finds the candidate part there.
 
-A valid bit per row and part, cleared by reset, is set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own corrected-word count, double error and stamp check, so a bad candidate part replaces only the candidates of the event by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale.
+Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale.
 
-An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256``, 1,024 bits wide, one macro more than without the candidates.
+An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
 
 Output handler
 ~~~~~~~~~~~~~~
 
-The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, all formed from the descriptor and the filter decision, then the four published blocks and the trailer. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries the format version 1 in every fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 count the candidate beats as any other beat, and the block FIFO levels seen by the throttle do not change.
+The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 1 in every fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
 
 Changes from the plan
 ---------------------

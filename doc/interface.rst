@@ -97,7 +97,7 @@ Top-level ports
    * - ``tt_valid_o``
      - 2
      - out
-     - lane word valid, both bits equal, for all three lanes
+     - word valid of all three lanes, both bits equal
    * - ``m_axis_tdata``
      - 128
      - out
@@ -308,27 +308,27 @@ Each quadrant sum is 19 bits. The total is ``clamp(q0 + q1 + q2 + q3 - TET_OFFSE
 Cluster finder
 --------------
 
-The cluster finder looks for electron and photon candidates in every aligned crossing. It works on the linear ``Et``, the tower error bits and the fine-grain bits of the primitive generator for that crossing. Towers outside the tile count as ``Et`` 0. The neighbours of tower (r, c) are the in-tile towers at most one row and one column away from it. Neighbours before it are (r - 1, c - 1), (r - 1, c), (r - 1, c + 1) and (r, c - 1), and neighbours after it are (r, c + 1), (r + 1, c - 1), (r + 1, c) and (r + 1, c + 1).
+The cluster finder looks for electron and photon candidates in every aligned crossing. Its inputs are the linear ``Et``, the tower error bits and the fine-grain bits that the primitive generator forms for that crossing, and towers outside the tile count as ``Et`` 0. The neighbours of tower (r, c) are the in-tile towers at most one row and one column away. Those before it are (r - 1, c - 1), (r - 1, c), (r - 1, c + 1) and (r, c - 1), and those after it are (r, c + 1), (r + 1, c - 1), (r + 1, c) and (r + 1, c + 1).
 
-Tower ``t`` is a seed when ``Et[t] > CLU_SEED`` and ``Et[t]`` is greater than the ``Et`` of every neighbour before it and not less than the ``Et`` of every neighbour after it. Of two equal neighbours only the one with the lower index can be a seed, and no two seeds are neighbours, so a tile holds at most eight seeds.
+Tower ``t`` is a seed when ``Et[t] > CLU_SEED`` and ``Et[t]`` is greater than the ``Et`` of every neighbour before it and not less than the ``Et`` of every neighbour after it. Of two equal neighbours only the one with the lower index can be a seed. No two seeds are neighbours, so a tile holds at most eight seeds.
 
 For a seed at (r, c):
 
 * ``E`` is the sum of the ``Et`` of the seed and its in-tile neighbours, at full width (20 bits).
 * The energy is 255 when any tower of the in-tile 3 x 3 has ``Et`` 65,535, and ``min(255, E >> CLU_CFG.SHIFT)`` otherwise.
-* The core is the largest of the four in-tile 2 x 2 sums that contain the seed, that is the sums over rows ``{r - 1, r}`` or ``{r, r + 1}`` and columns ``{c - 1, c}`` or ``{c, c + 1}``, with towers outside the tile as 0.
-* The isolation bit is set when the seed is not on the tile edge (row 1 or 2 and column 1 to 6) and ``256 * (E - core) < CLU_CFG.ISO_FRAC * E``. A seed on the edge has part of its 3 x 3 in another tile and always has isolation 0.
+* The core is the largest of the four 2 x 2 sums that contain the seed, over rows ``{r - 1, r}`` or ``{r, r + 1}`` and columns ``{c - 1, c}`` or ``{c, c + 1}``.
+* The isolation bit is set when the seed is not on the tile edge (it lies in row 1 or 2 and in column 1 to 6) and ``256 * (E - core) < CLU_CFG.ISO_FRAC * E``. A seed on the edge always has isolation 0, because part of its 3 x 3 lies in another tile.
 * The error bit is set when any tower of the in-tile 3 x 3 is in error.
-* The fine-grain bit is the seed's own fine-grain bit.
+* The fine-grain bit is that of the seed tower.
 
-A candidate is the 16-bit word ``{tower[4:0], fine_grain, isolation, error, energy[7:0]}``. The candidates of a crossing are listed in ascending tower order in positions 0 to ``count - 1`` of eight positions, with ``count`` (0 to 8) the number of seeds, and the unused positions are zero.
+A candidate is the 16-bit word ``{tower[4:0], fine_grain, isolation, error, energy[7:0]}``. The candidates of a crossing fill positions 0 to ``count - 1`` of eight positions in ascending tower order, where ``count`` (0 to 8) is the number of seeds. Unused positions are zero.
 
 ``CLU_SEED`` and ``CLU_CFG`` are trigger-path settings and change at the BC0-tagged crossing (`Configuration changes at BC0`_). With ``CLU_SEED`` at 65,535 no tower is a seed.
 
 Trigger output
 --------------
 
-Each lane sends 8 words per aligned crossing, one per cycle, with ``tt_valid_o`` high. The three lanes send their word ``w`` in the same cycle, and lanes 0 and 1 carry the primitives and sums.
+Each lane sends 8 words per aligned crossing, one per cycle, while ``tt_valid_o`` is high. All three lanes send their word ``w`` in the same cycle. Lanes 0 and 1 carry the primitives and sums:
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +353,7 @@ Each lane sends 8 words per aligned crossing, one per cycle, with ``tt_valid_o``
      - ``{tower_error[15:0], crc[15:0]}``
      - ``{tower_error[31:16], crc[15:0]}``
 
-Lane 2 carries the candidates of the cluster finder for the same aligned crossing:
+Lane 2 carries the candidates of the same aligned crossing:
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +467,7 @@ An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**
 * A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts once, in ``L1B_ECC_DOUBLE`` when any word has a double error and otherwise in ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
 * A bad primitive part gives zeros in the trigger block, except its tower-error word, which comes from the flag part.
 * A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error and missing-halo bits, so an error widens readout.
-* A bad candidate part gives count 0 and eight zero positions in the candidate block. It changes no flag.
+* A bad candidate part gives count 0 and eight zero positions in the candidate block, and changes no flag.
 
 ``INJECT`` flips one or two bits of codeword 0 of the next written part for tests. Codeword 0 of the candidate part holds candidates 0 to 3.
 
@@ -592,7 +592,9 @@ Header beat:
    * - 3
      - ``{status[15:0], length[15:0]}``, length in beats including header and trailer
 
-Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. The format version names the layout of the fragment. It is 1 in every fragment, for the layout given here with the candidate block. Version 0 is the earlier layout, which has no candidate block and no candidate status bits. Status bits:
+Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. The format version names the layout of the fragment and is 1 in every fragment, for the layout given here. Version 0 is the earlier layout, without the candidate block and the candidate status bits.
+
+Status bits:
 
 .. list-table::
    :header-rows: 1
@@ -804,7 +806,7 @@ Errors
      - ``L1B_ECC_SINGLE``
      - header status
    * - latency-buffer double error, stale row
-     - part bad; for the flag part flags FORCED, for the candidate part no candidates
+     - part bad, with every flag FORCED for a bad flag part and no candidates for a bad candidate part
      - ``L1B_ECC_DOUBLE``, ``L1B_STALE``
      - header status, ``IRQ ECC_DOUBLE``
    * - L1A FIFO full
