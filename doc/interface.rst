@@ -461,7 +461,7 @@ Latency buffer
 
 The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. The candidate part holds the candidate count and the eight candidate positions of the cluster finder. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
 
-An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency reads records that are not yet written, which the stamp check then reports. Each part is decoded on its own:
+An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency can read records that are not yet written. Each part is then found or reported stale on its own, depending on the latency and ``CAPTURE_PHASE``. Each part is decoded on its own:
 
 * A single-bit error is corrected and counted in ``L1B_ECC_SINGLE`` (one count per corrected word of a part that is not bad), and the header status records it.
 * A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts once, in ``L1B_ECC_DOUBLE`` when any word has a double error and otherwise in ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
@@ -469,7 +469,7 @@ An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**
 * A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error and missing-halo bits, so an error widens readout.
 * A bad candidate part gives count 0 and eight zero positions in the candidate block, and changes no flag.
 
-``INJECT`` flips one or two bits of codeword 0 of the next written part for tests. Codeword 0 of the candidate part holds candidates 0 to 3.
+``INJECT`` flips one or two bits of codeword 0 of the next written part for tests. Codeword 0 of the candidate part holds candidates 0 to 3. ``BIT_A`` and ``BIT_B`` number bits 0 to 71 of the codeword. Equal values flip one bit, and a value of 72 or more flips nothing.
 
 Events
 ------
@@ -754,7 +754,7 @@ The register map is given in :doc:`registers`, which is generated from the regis
 
 Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
 
-Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair.
+Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair. A trigger-path setting is copied into the pipeline only as the BC0-tagged crossing passes, so a corrupted active word that is copied before its repair stays in use until the next such crossing.
 
 Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``, which also clears ``PARITY_STATUS.COUNT`` and the occupancy high-water mark. Status bits marked W1C clear when written with 1. Where requests meet in one cycle the outcome is:
 
@@ -762,6 +762,7 @@ Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``, which a
 * a counter clear and a counted event leave the counter at zero,
 * an auto-align delay write and a software write to ``LINK_DELAY`` leave the bytes that software wrote, and the other bytes from auto-align,
 * ``CMD.SPY_ARM`` and a stream beat restart the spy, and the beat is not stored.
+* a write to ``INJECT`` in the cycle in which its pending target is used is cleared with that use, and a write in any later cycle is kept, so software writes ``INJECT`` only while ``TARGET`` reads 0.
 
 ``ORBIT_LEN`` reads back as written, and the clamped value is used. ``INJECT`` target 4 acts when written and reads back as 0. ``INJECT_ADDR`` may name the staging or the active address of a shadowed register, and a bit outside its fields flips nothing. ``PARITY_STATUS.LAST_ADDR`` holds the staging address of the repaired word.
 
