@@ -2,39 +2,14 @@
 
 import zlib
 
+from packing import Layout, array_pack
+
 TOWERS = 32
 BUILDERS = 4
 CANDIDATES = 8
 VERSION = 1
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
 MASK32 = (1 << 32) - 1
-
-
-class Layout:
-    """A packed struct, first field in the highest bits."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(width for _, width in fields)
-
-    def pack(self, values):
-        word = 0
-        for name, width in self.fields:
-            value = values.get(name, 0)
-            if isinstance(value, (list, tuple)):
-                value = array_pack(value, width // len(value))
-            assert 0 <= value < 1 << width, name
-            word = (word << width) | value
-        return word
-
-
-def array_pack(elements, width):
-    """Packed array [n-1:0][width-1:0], element 0 in the low bits."""
-    word = 0
-    for index, element in enumerate(elements):
-        assert 0 <= element < 1 << width
-        word |= element << (index * width)
-    return word
 
 
 def words_to_beat(words):
@@ -45,18 +20,6 @@ def beat_words(beat):
     return [(beat >> (32 * k)) & MASK32 for k in range(4)]
 
 
-TIMING = Layout(
-    ("running", 1), ("xing_start", 1), ("phase", 3), ("bunch", 12), ("orbit", 32),
-    ("xing", 16), ("bc0", 1), ("l1a", 1), ("resync", 1), ("ecr", 1),
-)
-RECORD = Layout(
-    ("prim_single", 1), ("prim_bad", 1), ("flag_single", 1), ("flag_bad", 1),
-    ("cand_single", 1), ("cand_bad", 1), ("cand_count", 4), ("cand", 128), ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1),
-    ("above_max", 1), ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21),
-    ("quadrant", 76), ("flag", 64), ("class_code", 64), ("halo_missing", 8),
-)
-DESC = Layout(("renumbered", 1), ("event_type", 3), ("event_number", 24), ("bunch", 12), ("orbit", 32),
-              ("slot", 3), ("record", RECORD.width))
 DECISION = Layout(
     ("reject", 1), ("incomplete", 1), ("filter_enable", 1), ("above_min", 1),
     ("above_max", 1), ("in_window", 1), ("energy", 28), ("forced_count", 16),

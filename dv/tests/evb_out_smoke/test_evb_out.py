@@ -6,10 +6,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from fragments import (
-    BUILDERS, DECISION, DESC, EMPTY, FLUSHED, LOST, NORMAL, RECORD, TIMING, array_pack,
-    beat_words, expected_fragment, random_block, random_decision, random_record,
-    trailer_beat,
+    BUILDERS, DECISION, EMPTY, FLUSHED, LOST, NORMAL, beat_words, expected_fragment,
+    random_block, random_decision, random_record, trailer_beat,
 )
+from packing import DESC, RECORD, TIMING, array_pack
 
 EVENT_MASK = (1 << 24) - 1
 
@@ -37,7 +37,7 @@ class Event:
 
     def packed(self, now):
         desc = self.shown(now)
-        return DESC.pack(dict(desc, record=RECORD.pack(desc["record"])))
+        return DESC.pack(**dict(desc, record=RECORD.pack(**desc["record"])))
 
     def expected(self, now):
         """Fragment for a pop in cycle `now`, against the descriptor the handler took."""
@@ -103,7 +103,7 @@ class Bench:
         resync = self.now in self.resyncs
         if resync:
             self.flush()
-        dut.tcd_timing.value = TIMING.pack(dict(resync=int(resync)))
+        dut.tcd_timing.value = TIMING.pack(resync=int(resync))
 
         head = self.pending[0] if self.pending else None
         if head is not None and self.now >= self.head_visible:
@@ -114,7 +114,7 @@ class Bench:
             dut.l1b_evb_desc_valid.value = 0
 
         if self.decisions and self.decisions[0][1] <= self.now:
-            dut.build_out_decision.value = DECISION.pack(self.decisions[0][0])
+            dut.build_out_decision.value = DECISION.pack(**self.decisions[0][0])
             dut.build_out_decision_valid.value = 1
         else:
             dut.build_out_decision.value = self.rng.getrandbits(DECISION.width)

@@ -6,9 +6,10 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from packing import DESC, RECORD, TIMING, array_pack
 from structs import (
-    BCAST, BUSY, CANDS, DESC, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
-    READOUT_CFG, READY, RECORD, SRFLAGS, SUMS, TIMING, TOWERS, WARNING, array_pack,
+    BCAST, BUSY, CANDS, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
+    READOUT_CFG, READY, SRFLAGS, SUMS, TOWERS, WARNING,
 )
 
 ORBIT_LEN = 64
