@@ -68,7 +68,7 @@ module gt_clu
   logic           [    NUM_TOWERS-1:0][    ROW_SUM_W-1:0]             row_sum_s2_q;
   logic           [      NUM_ROWS-1:0][    NUM_PAIRS-1:0][PAIR_W-1:0] pair_s2_q;
 
-  // seeds, 3 x 3 sums, 2 x 2 sums and seed counts per row
+  // seeds and sums
   logic           [    NUM_TOWERS-1:0]                                seed_s2;
   logic           [    NUM_TOWERS-1:0][    ROW_SUM_W-1:0]             north_s2;
   logic           [    NUM_TOWERS-1:0][    ROW_SUM_W-1:0]             south_s2;
@@ -84,7 +84,7 @@ module gt_clu
   logic           [    NUM_TOWERS-1:0][  ROW_COUNT_W-1:0]             row_before_s3_q;
   logic           [      NUM_ROWS-1:0][  ROW_COUNT_W-1:0]             row_total_s3_q;
 
-  // energies, cores, isolation products and positions
+  // energy, core and position
   logic           [    NUM_TOWERS-1:0][CLUSTER_SUM_W-1:0]             shifted_s3;
   logic           [    NUM_TOWERS-1:0][CAND_ENERGY_W-1:0]             energy_s3;
   logic           [  NUM_INTERIOR-1:0][    NUM_QUADS-1:0][CORE_W-1:0] core_quad_s3;
@@ -100,7 +100,7 @@ module gt_clu
   logic           [MAX_CANDIDATES-1:0][   NUM_TOWERS-1:0]             select_s4_q;
   logic           [  CAND_COUNT_W-1:0]                                count_s4_q;
 
-  // isolation and the word of every tower
+  // tower words
   gt_clu_word_t   [    NUM_TOWERS-1:0]                                word_s4;
   gt_clu_word_t   [    NUM_TOWERS-1:0]                                word_s5_q;
   logic           [MAX_CANDIDATES-1:0][   NUM_TOWERS-1:0]             select_s5_q;
@@ -205,7 +205,7 @@ module gt_clu
     end
   end
 
-  // row sums of three and adjacent pairs, towers outside the tile as zero
+  // row sums and pairs
   always_comb begin
     for (int unsigned t = 0; t < NUM_TOWERS; t++) begin
       west_s1[t] = '0;
@@ -317,8 +317,7 @@ module gt_clu
     end
   end
 
-  // Positions by a prefix count. A seed takes the position equal to the
-  // number of seeds before it, so every position has at most one tower.
+  // positions by prefix count
   always_comb begin
     seed_count_s3 = '0;
     for (int unsigned row = 0; row < NUM_ROWS; row++) begin
@@ -341,13 +340,13 @@ module gt_clu
       core_s4_q        <= core_s3;
       iso_product_s4_q <= iso_product_s3;
       select_s4_q      <= select_s3;
-      // no two seeds touch, so a tile holds at most eight
+      // at most eight seeds, because no two touch
       count_s4_q       <= CAND_COUNT_W'(seed_count_s3);
       tag_s4_q         <= tag_s3_q;
     end
   end
 
-  // isolation and the word of every tower, edge towers never isolated
+  // tower words, edge towers never isolated
   always_comb begin
     for (int unsigned t = 0; t < NUM_TOWERS; t++) begin
       word_s4[t].tower    = TOWER_W'(t);

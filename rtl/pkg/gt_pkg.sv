@@ -250,9 +250,9 @@ package gt_pkg;
 
   // candidates of one aligned crossing, in tower order, unused positions zero
   typedef struct packed {
-    gt_xing_tag_t                         tag;
-    logic [CAND_COUNT_W-1:0]              count;
-    gt_candidate_t [MAX_CANDIDATES-1:0]   cand;
+    gt_xing_tag_t                       tag;
+    logic [CAND_COUNT_W-1:0]            count;
+    gt_candidate_t [MAX_CANDIDATES-1:0] cand;
   } gt_candidates_t;
 
   // total energy result
