@@ -150,7 +150,8 @@ PNR_SETTINGS ?=
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; done; \
-	python3 pnr/check.py --equiv $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; exit $$status
+	python3 pnr/check.py --equiv $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; \
+	python3 pnr/ports.py --sta "$(PNR_EXE)" --flow-home $(FLOW_HOME) $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; exit $$status
 
 PNR_TOP = gt_$(PNR_UNIT)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
