@@ -162,6 +162,15 @@ class Bench:
         await self.step(bcast=bcast_value(slot, event, bunch, flags, mode, normal, minimal))
         self.ref.broadcast(slot, event, bunch, flag, mode, normal, minimal, self.force_mask)
 
+    def random_tags(self, count):
+        return [(self.rng.getrandbits(24), self.rng.getrandbits(12)) for _ in range(count)]
+
+    async def open_slots(self, tags, **options):
+        """Broadcast one tag per slot from slot 0, then let the last broadcast settle."""
+        for slot, tag in enumerate(tags):
+            await self.broadcast(slot, *tag, **options)
+        await self.idle(4)
+
     async def timeout(self, slot):
         await self.step(timeout=slot)
         self.ref.timeout(slot)
@@ -216,6 +225,12 @@ class Bench:
             assert data == expected, f"entry {key}: {data:#x} != {expected:#x}"
         return len(wanted)
 
+    async def check_all(self):
+        self.check_closes()
+        self.check_counts()
+        await self.check_meta()
+        return await self.check_reads()
+
 
 @cocotb.test(timeout_time=170, timeout_unit="us")
 async def clean_packets(dut):
@@ -248,11 +263,8 @@ async def clean_packets(dut):
         await bench.idle(12)
         latencies.append(bench.closes[-1][0] - last)
     assert latencies == [CLOSE_LATENCY] * len(tags), latencies
-    bench.check_closes()
     assert all(c[1] == OK for c in bench.ref.closes)
-    bench.check_counts()
-    await bench.check_meta()
-    entries = await bench.check_reads()
+    entries = await bench.check_all()
     assert entries > 25, "too few kept channels to be a test"
 
 
@@ -346,12 +358,9 @@ async def packet_errors(dut):
     await bench.send(packet(*slots[2][1], samples()))
     await bench.idle(12)
 
-    bench.check_closes()
-    bench.check_counts()
     statuses = Counter(c[1] for c in bench.ref.closes)
     assert all(statuses[s] for s in (OK, MISSING, TIMEOUT, ERROR)), statuses
-    await bench.check_meta()
-    await bench.check_reads()
+    await bench.check_all()
 
 
 @cocotb.test(timeout_time=170, timeout_unit="us")
@@ -360,10 +369,8 @@ async def resync_drops_everything(dut):
     bench = Bench(dut, 3)
     await bench.start()
     rng = bench.rng
-    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(4)]
-    for slot, tag in enumerate(tags):
-        await bench.broadcast(slot, *tag, flag=0)
-    await bench.idle(4)
+    tags = bench.random_tags(4)
+    await bench.open_slots(tags, flag=0)
     await bench.send(packet(*tags[0], noise_samples(rng, [1])))
     await bench.idle(10)
     await bench.release()
@@ -377,9 +384,7 @@ async def resync_drops_everything(dut):
 
     # the new sequence starts at slot 0, and old packets match nothing
     new_tags = [(k, rng.getrandbits(12)) for k in range(3)]
-    for slot, tag in enumerate(new_tags):
-        await bench.broadcast(slot, *tag, flag=1)
-    await bench.idle(4)
+    await bench.open_slots(new_tags, flag=1)
     await bench.send(packet(*tags[2], noise_samples(rng, [3])))
     await bench.send(packet(*new_tags[1], noise_samples(rng, [4, 5])))
     await bench.idle(12)
@@ -409,12 +414,8 @@ async def resync_drops_everything(dut):
     await bench.send(words[4:])
     await bench.idle(12)
     assert bench.closes[-1][1:3] == (1, OK)
-
-    bench.check_closes()
-    bench.check_counts()
     assert bench.events["header_mismatch"] == 1
-    await bench.check_meta()
-    await bench.check_reads()
+    await bench.check_all()
 
 
 @cocotb.test(timeout_time=170, timeout_unit="us")
@@ -443,10 +444,8 @@ async def resync_in_flight(dut):
     assert not bench.closes
     assert bench.events["header_mismatch"] == 0
 
-    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(4)]
-    for slot, tag in enumerate(tags):
-        await bench.broadcast(slot, *tag, flag=0)
-    await bench.idle(4)
+    tags = bench.random_tags(4)
+    await bench.open_slots(tags, flag=0)
     await resync_at(packet(*tags[3], noise_samples(rng, [1])), 5)
     assert not bench.closes, "a close queued at the resync came out"
 
@@ -471,10 +470,8 @@ async def reset_mid_traffic(dut):
     bench = Bench(dut, 8)
     await bench.start()
     rng = bench.rng
-    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(4)]
-    for slot, tag in enumerate(tags):
-        await bench.broadcast(slot, *tag, flag=0)
-    await bench.idle(4)
+    tags = bench.random_tags(4)
+    await bench.open_slots(tags, flag=0)
     words = packet(*tags[3], noise_samples(rng, [1]))
     await bench.send(words[:3])
     await RisingEdge(dut.clk)
@@ -490,12 +487,9 @@ async def reset_mid_traffic(dut):
     await bench.send(words[3:])
     await bench.send(packet(*tags[0], noise_samples(rng, [2])))
     await bench.idle(12)
-    bench.check_closes()
-    bench.check_counts()
     assert [c[1:3] for c in bench.closes] == [(0, OK)]
     assert bench.events["stray_word"] == len(words) - 3
-    await bench.check_meta()
-    await bench.check_reads()
+    await bench.check_all()
 
 
 @cocotb.test(timeout_time=170, timeout_unit="us")
@@ -504,10 +498,8 @@ async def reads_during_writes(dut):
     bench = Bench(dut, 4)
     await bench.start()
     rng = bench.rng
-    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in range(SLOTS)]
-    for slot in range(4):
-        await bench.broadcast(slot, *tags[slot], flag=1, mode=0)
-    await bench.idle(4)
+    tags = bench.random_tags(SLOTS)
+    await bench.open_slots(tags[:4], flag=1, mode=0)
     for slot in range(4):
         await bench.send(packet(*tags[slot], noise_samples(rng)))
     await bench.idle(10)
@@ -538,10 +530,8 @@ async def inject_errors(dut):
     await bench.start()
     rng = bench.rng
     cases = [(LINK, 17, 17), (LINK, 3, 90), (LINK, 108, 108), (LINK + 1, 5, 5)]
-    tags = [(rng.getrandbits(24), rng.getrandbits(12)) for _ in cases]
-    for slot, tag in enumerate(tags):
-        await bench.broadcast(slot, *tag, flag=0, mode=0)
-    await bench.idle(4)
+    tags = bench.random_tags(len(cases))
+    await bench.open_slots(tags, flag=0, mode=0)
     for slot, (tag, (link, bit_a, bit_b)) in enumerate(zip(tags, cases)):
         bench.inject = inject_value(INJECT_DERAND, link, bit_a, bit_b)
         done = bench.inject_done
