@@ -175,6 +175,13 @@ class TpgBench:
         return failures
 
 
+async def started_bench(dut, config):
+    bench = TpgBench(dut)
+    bench.set_config(config)
+    await bench.reset()
+    return bench
+
+
 def make_crossings(count, source, rng, first_xing=0, first_bunch=0, flag_rate=0.01, orbit=ORBIT):
     crossings = []
     for index in range(count):
@@ -193,10 +200,7 @@ def make_crossings(count, source, rng, first_xing=0, first_bunch=0, flag_rate=0.
 @cocotb.test(timeout_time=30, timeout_unit="us")
 async def random_crossings(dut):
     rng = random.Random(run_seed() * 31 + 1)
-    bench = TpgBench(dut)
-    config = random_config(rng)
-    bench.set_config(config)
-    await bench.reset()
+    bench = await started_bench(dut, random_config(rng))
     crossings = make_crossings(4 * ORBIT, PulseSource(run_seed(), occupancy=0.12, amplitude=(20, 16383)), rng)
     await bench.play(crossings)
     failures = bench.score(TpgModel(TriggerConfig()), dut._log)
@@ -207,10 +211,7 @@ async def random_crossings(dut):
 async def switch_on_tagged_crossing(dut):
     """A new configuration arrives a few crossings ahead of the BC0 tag and is used from the tag on."""
     rng = random.Random(run_seed() * 31 + 2)
-    bench = TpgBench(dut)
-    first = random_config(rng)
-    bench.set_config(first)
-    await bench.reset()
+    bench = await started_bench(dut, random_config(rng))
     configs = [random_config(rng) for _ in range(3)]
     crossings = make_crossings(4 * ORBIT, PulseSource(run_seed() + 5, occupancy=0.12), rng, first_bunch=ORBIT - 2)
     tags = [i for i, c in enumerate(crossings) if c["bc0_tag"]]
@@ -228,14 +229,12 @@ async def switch_on_tagged_crossing(dut):
 async def limits_and_flags(dut):
     """Saturated and clamped filters, unmapped slots, and the eight-crossing error hold."""
     rng = random.Random(run_seed() * 31 + 3)
-    bench = TpgBench(dut)
     strip_map = list(range(160))
     strip_map[7] = 200
     strip_map[8] = 160
     config = TriggerConfig(taps=(511, 511, -512, 511, 511, 511), shift=0, strip_map=tuple(strip_map),
                            fg_ratio=255, fg_min=0)
-    bench.set_config(config)
-    await bench.reset()
+    bench = await started_bench(dut, config)
     crossings = make_crossings(3 * ORBIT, PulseSource(run_seed() + 9, occupancy=0.3, amplitude=(8000, 16383)),
                                rng, flag_rate=0.0)
     for index, crossing in enumerate(crossings):
@@ -253,18 +252,14 @@ async def limits_and_flags(dut):
 async def irregular_spacing_and_reset(dut):
     """Crossings further apart than 8 cycles, then a reset that clears the histories."""
     rng = random.Random(run_seed() * 31 + 4)
-    bench = TpgBench(dut)
     config = random_config(rng)
-    bench.set_config(config)
-    await bench.reset()
+    bench = await started_bench(dut, config)
     crossings = make_crossings(ORBIT, PulseSource(run_seed() + 11, occupancy=0.15), rng)
     await bench.play(crossings, spacing=lambda index: XING + (5 if index % 7 == 3 else 0))
     model = TpgModel(TriggerConfig())
     failures = bench.score(model, dut._log)
 
-    after = TpgBench(dut)
-    after.set_config(config)
-    await after.reset()
+    after = await started_bench(dut, config)
     more = make_crossings(ORBIT, PulseSource(run_seed() + 12, occupancy=0.15), rng, first_xing=500)
     await after.play(more)
     failures += after.score(TpgModel(TriggerConfig()), dut._log)
@@ -281,9 +276,7 @@ async def boundaries(dut):
         fg_min=300,
         segments=tuple(Segment(s, rng.randint(0, 200), rng.randint(1, 4095)) for s in starts),
     )
-    bench = TpgBench(dut)
-    bench.set_config(config)
-    await bench.reset()
+    bench = await started_bench(dut, config)
     patterns = [
         [100, 100, 100, 100, 0],
         [100, 100, 100, 101, 0],
