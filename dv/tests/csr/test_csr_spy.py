@@ -62,6 +62,11 @@ async def read_beat(env, index):
     return sum(word << (32 * k) for k, word in enumerate(words))
 
 
+async def check_stored(env, beats):
+    for index, beat in enumerate(beats):
+        assert await read_beat(env, index) == beat, f"beat {index}"
+
+
 async def spy_status(env):
     reg = env.reg("SPY_STATUS")
     word = await env.read(reg.addrs[0])
@@ -87,8 +92,7 @@ async def capture_short_fragment(dut):
     frames = [fragment(rng, 75, 7), fragment(rng, 76, 2), target, fragment(rng, 77, 6)]
     await Stream(env).send(frames)
     assert await spy_status(env) == dict(ARMED=0, DONE=1, TRUNCATED=0, BEATS=5)
-    for index, beat in enumerate(target):
-        assert await read_beat(env, index) == beat, f"beat {index}"
+    await check_stored(env, target)
     for index in (5, 6, 100, SPY_BEATS - 1):
         assert await read_beat(env, index) == 0, f"beat {index} past the fragment"
     irq = env.reg("IRQ_STATUS")
@@ -110,8 +114,7 @@ async def capture_truncated(dut):
     target = fragment(rng, 0xABCDEF, 600)
     await Stream(env, valid_rate=0.95, ready_rate=0.9).send([fragment(rng, 1, 3), target])
     assert await spy_status(env) == dict(ARMED=0, DONE=1, TRUNCATED=1, BEATS=SPY_BEATS)
-    for index in range(SPY_BEATS):
-        assert await read_beat(env, index) == target[index], f"beat {index}"
+    await check_stored(env, target[:SPY_BEATS])
 
     # exactly 512 beats is whole
     await arm(env, 9)
@@ -140,8 +143,7 @@ async def reads_during_capture(dut):
         assert value in (0, (target[index] >> (32 * word)) & 0xFFFFFFFF), f"beat {index} read"
     assert any(value for _, _, value in seen), "no read saw a stored beat"
     assert await spy_status(env) == dict(ARMED=0, DONE=1, TRUNCATED=0, BEATS=len(target))
-    for index, beat in enumerate(target):
-        assert await read_beat(env, index) == beat, f"beat {index}"
+    await check_stored(env, target)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
@@ -161,8 +163,7 @@ async def rearm_during_capture(dut):
     second = fragment(rng, 6, 9)
     await Stream(env).send([fragment(rng, 5, 3), second])
     assert await spy_status(env) == dict(ARMED=0, DONE=1, TRUNCATED=0, BEATS=9)
-    for index, beat in enumerate(second):
-        assert await read_beat(env, index) == beat
+    await check_stored(env, second)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
