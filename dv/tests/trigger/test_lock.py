@@ -34,8 +34,20 @@ def records(model, link):
     return {frame.index: frame.aligned.links[link] for frame in model.frames}
 
 
-def check_reads(log, traffic, expected_counters=64):
-    """Every read was scored against the model, the counters of all 32 links among them."""
+async def pulse_run(env, links, source_seed, reads, **options):
+    """Two orbits of pulses, the given registers read before the end and the lanes scored."""
+    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
+                                  source=PulseSource(source_seed, occupancy=0.1, amplitude=(100, 3000)),
+                                  **options)
+    values = await read_before_end(env, traffic, reads)
+    model = await finish(env, traffic, env.log)
+    traffic.failures += check_latency(env, traffic, model, env.log)
+    return traffic, model, values
+
+
+def check_run(log, traffic, expected_counters=64):
+    """No mismatch, and every read was scored against the model, the counters of all 32 links among them."""
+    assert not traffic.failures, traffic.failures[0]
     counters, exact = counter_summary(traffic)
     log.info("%d register reads scored, %d of them link counters (%d against a single model value)",
              len(traffic.reads_scored), counters, exact)
@@ -62,12 +74,9 @@ async def lock_from_power_up(dut):
     idle = await env.read_reg("STATUS")
     links = [LinkSetup(0, rng.randint(0, 7)) for _ in range(32)]
     await configure(env, plain_config(links))
-    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
-                                  source=PulseSource(1, occupancy=0.1, amplitude=(100, 3000)), lead=0)
-    values = await read_before_end(env, traffic, [REGS.address("LRX_LOCKED")] + link_counters())
+    traffic, model, values = await pulse_run(env, links, 1, [REGS.address("LRX_LOCKED")] + link_counters(),
+                                             lead=0)
     locked = values[0]
-    model = await finish(env, traffic, dut._log)
-    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     first_good = {link: min(i for i, r in records(model, link).items() if not r.flag) for link in range(32)}
     dut._log.info("first clean aligned crossing per link: %s", sorted(set(first_good.values())))
@@ -75,8 +84,7 @@ async def lock_from_power_up(dut):
     assert idle == 0, f"STATUS {idle:#x} before the first strobe"
     assert locked == 0xFFFFFFFF, f"LRX_LOCKED {locked:#x}"
     assert set(first_good.values()) == {2}, "locks on the third good frame"
-    assert not traffic.failures, traffic.failures[0]
-    check_reads(dut._log, traffic)
+    check_run(dut._log, traffic)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -103,12 +111,9 @@ async def single_bad_frame(dut):
             words[0] ^= 0x5
             words[7] = crc16_words(words[:7])
 
-    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
-                                  source=PulseSource(2, occupancy=0.1, amplitude=(100, 3000)), mutate=mutate)
-    values = await read_before_end(env, traffic, link_counters() + [REGS.address("LRX_LOCKED")])
+    traffic, model, values = await pulse_run(env, links, 2, link_counters() + [REGS.address("LRX_LOCKED")],
+                                             mutate=mutate)
     locked = values[-1]
-    model = await finish(env, traffic, dut._log)
-    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     restore = []
     for link, index, words in originals:
@@ -128,8 +133,7 @@ async def single_bad_frame(dut):
             assert bad[aligned].strips == (0,) * 5
     assert model.bad_frames[targets["crc"][0]] == 1 and model.lock_losses == [0] * 32
     assert locked == 0xFFFFFFFF
-    assert not traffic.failures, traffic.failures[0]
-    check_reads(dut._log, traffic)
+    check_run(dut._log, traffic)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -147,13 +151,10 @@ async def word_slip_relock(dut):
         if slip_at.get(link) == index:
             valid[rng.randrange(8)] = False
 
-    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=2 * ORBIT, links=links,
-                                  source=PulseSource(3, occupancy=0.1, amplitude=(100, 3000)), mutate=mutate)
-    values = await read_before_end(env, traffic, link_counters() + [REGS.address("LRX_LOCKED")])
+    traffic, model, values = await pulse_run(env, links, 3, link_counters() + [REGS.address("LRX_LOCKED")],
+                                             mutate=mutate)
     counters = {link: values[2 * link] for link in slipped}
     locked = values[-1]
-    model = await finish(env, traffic, dut._log)
-    traffic.failures += check_latency(env, traffic, model, dut._log)
 
     latest = max(l.lag for l in links)
     for link in slipped:
@@ -166,8 +167,7 @@ async def word_slip_relock(dut):
         assert len(flagged) <= 4
         assert counters[link] & 0xFFFF == 3 and counters[link] >> 16 == 0, f"TL_COUNT_A {counters[link]:#x}"
     assert locked == 0xFFFFFFFF and model.lock_losses == [0] * 32
-    assert not traffic.failures, traffic.failures[0]
-    check_reads(dut._log, traffic)
+    check_run(dut._log, traffic)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -218,5 +218,4 @@ async def unlock_and_relock(dut):
     assert flagged == list(range(start, start + 4)), "unlock on the second bad frame, relock on the third good"
     assert model.links[victim].lock_losses == 1 and model.links[other].lock_losses == 1
     assert cleared == [0, 0], "CMD.COUNTER_CLEAR"
-    assert not traffic.failures, traffic.failures[0]
-    check_reads(dut._log, traffic, expected_counters=1 + 2 * len(counters))
+    check_run(dut._log, traffic, expected_counters=1 + 2 * len(counters))
