@@ -2,11 +2,11 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from evb_ref import (BUILDERS, LINKS, OK, SLOTS, Config, block_beats, close_word, decide,
                      decision_fields, entry_word, meta_word, random_event, readout_cfg)
+from unit_reset import start_in_reset
 
 CLOSE_W = 36
 META_W = 29
@@ -73,20 +73,11 @@ class Bench:
         self.slot_changed = True
 
     async def start(self):
-        dut = self.dut
-        dut.rst_n.value = 0
-        for name in ("tcd_timing", "csr_readout_cfg", "rin_evb_close", "rin_evb_close_valid",
-                     "rin_evb_meta", "rin_evb_rd_gnt", "rin_evb_rd_valid", "rin_evb_rd_data",
-                     "rin_evb_rd_double", "out_build_decision_pop", "out_build_len_pop",
-                     "out_build_beat_ready"):
-            getattr(dut, name).value = 0
-        Clock(dut.clk, 2, unit="ns").start()
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-        await FallingEdge(dut.clk)
+        await start_in_reset(self.dut, (
+            "tcd_timing", "csr_readout_cfg", "rin_evb_close", "rin_evb_close_valid", "rin_evb_meta",
+            "rin_evb_rd_gnt", "rin_evb_rd_valid", "rin_evb_rd_data", "rin_evb_rd_double",
+            "out_build_decision_pop", "out_build_len_pop", "out_build_beat_ready"))
+        await FallingEdge(self.dut.clk)
 
     def set_config(self, cfg):
         self.cfg = cfg

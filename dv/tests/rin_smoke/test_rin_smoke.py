@@ -3,10 +3,10 @@ import random
 from collections import Counter, deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from rin_ref import CHANNELS, ERROR, MISSING, OK, SLOTS, TIMEOUT, RinRef, packet
+from unit_reset import start_in_reset
 
 LINK = 5
 INJECT_DERAND = 3
@@ -73,19 +73,11 @@ class Bench:
             op()
 
     async def start(self):
-        dut = self.dut
-        dut.rst_n.value = 0
-        for name in ("tcd_timing", "rl_rin_data", "rl_rin_valid", "csr_rin_force_mask",
-                     "csr_inject", "l1b_rin_bcast", "l1b_rin_bcast_valid", "l1b_rin_timeout",
-                     "l1b_rin_timeout_slot", "evb_rin_release", "evb_rin_meta_slot",
-                     "evb_rin_rd_req", "evb_rin_rd_slot", "evb_rin_rd_entry"):
-            getattr(dut, name).value = 0
-        Clock(dut.clk, 2, unit="ns").start()
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        for _ in range(3):
-            await RisingEdge(dut.clk)
+        await start_in_reset(self.dut, (
+            "tcd_timing", "rl_rin_data", "rl_rin_valid", "csr_rin_force_mask", "csr_inject",
+            "l1b_rin_bcast", "l1b_rin_bcast_valid", "l1b_rin_timeout", "l1b_rin_timeout_slot",
+            "evb_rin_release", "evb_rin_meta_slot", "evb_rin_rd_req", "evb_rin_rd_slot",
+            "evb_rin_rd_entry"))
 
     async def step(self, word=None, bcast=None, timeout=None, release=False, resync=False,
                    meta_slot=0):
