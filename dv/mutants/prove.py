@@ -4,13 +4,11 @@
 import argparse
 import os
 import shutil
-import signal
-import subprocess
 import sys
 import time
 from pathlib import Path
 
-from run import BUILD, HERE, ROOT, locate, read_tsv, unplaced
+from run import BUILD, HERE, ROOT, apply_fault, read_tsv, run_logged, unplaced
 
 
 def outcome(workdir):
@@ -42,26 +40,14 @@ def prove(entry, row, jobs, timeout):
         (folder / "gold" / name).symlink_to(ROOT / name)
     shutil.copytree(ROOT / "rtl", folder / "gate" / "rtl")
 
-    target = folder / "gate" / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
+    index, lines = apply_fault(folder / "gate" / row["file"], row)
     if index is None:
         return unplaced(lines, row)[0], 0.0
-    line = lines[index]
-    indent = line[:len(line) - len(line.lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
 
     command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(ROOT / entry["proof"])]
     start = time.monotonic()
     with open(folder / "eqy.log", "w") as log:
-        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+        if not run_logged(command, folder, log, timeout):
             return "undecided, timed out", time.monotonic() - start
     return outcome(folder / "work"), time.monotonic() - start
 

@@ -54,6 +54,31 @@ def unplaced(lines, row):
     return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
 
 
+def apply_fault(target, row):
+    """Write the row's fault over its line in target. Returns the line index, None where
+    locate cannot place it, and the lines of the file as they were."""
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    index = locate(lines, row)
+    if index is not None:
+        line = lines[index]
+        indent = line[:len(line) - len(line.lstrip())]
+        target.write_text("".join(lines[:index] + [indent + row["new"] + "\n"] + lines[index + 1:]))
+    return index, lines
+
+
+def run_logged(command, cwd, log, timeout):
+    """Run command with its output in the open file log. False if it ran out of time and was killed."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return False
+    return True
+
+
 def classify(output, tree):
     """Result of one runner output: killed, survived, not built, timed out or not run."""
     passed = built_failures = timeouts = unbuilt = 0
@@ -98,25 +123,13 @@ def run_row(row, jobs, timeout):
         elif source.exists():
             shutil.copy2(source, tree / name)
 
-    target = tree / row["file"]
-    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
-    index = locate(lines, row)
+    index, lines = apply_fault(tree / row["file"], row)
     if index is None:
         return (*unplaced(lines, row), None)
-    line = lines[index]
-    indent = line[:len(line) - len(line.lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
 
     command = [sys.executable, "dv/run.py", "--only", row["test"], "-j", str(jobs)]
     with open(folder / "run.log", "w+") as log:
-        process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+        if not run_logged(command, tree, log, timeout):
             return "timed out", "wall clock", index + 1
         log.seek(0)
         output = log.read()
