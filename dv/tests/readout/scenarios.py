@@ -5,7 +5,7 @@ from gt_model.showers import ShowerSource
 from gt_model.timing import L1A, RESYNC
 from harness import Run, Setup, configure, read_counters, run_seed
 from plan import poisson_crossings, seeded
-from readout_env import SINK_RANDOM, SINK_READY, ReadoutEnv
+from readout_env import SINK_HOLD, SINK_RANDOM, SINK_READY, ReadoutEnv
 
 SETTLE = 16
 
@@ -64,6 +64,25 @@ async def sink_schedule(env, steps):
 
 def start_sink_schedule(run, steps):
     return cocotb.start_soon(sink_schedule(run.env, steps))
+
+
+def fill_then_resync(plan, marks):
+    """L1As ten crossings apart to fill a held output, then a resync with an L1A and five more L1As."""
+    first = 76
+    for k in range(72):
+        plan.add(first + 10 * k, L1A)
+    marks["first"] = first
+    marks["resync"] = first + 10 * 71 + 30
+    plan.add(marks["resync"], RESYNC | L1A)
+    for k in range(1, 6):
+        plan.add(marks["resync"] + 20 * k, L1A)
+
+
+def hold_until_resync(run, marks):
+    """Hold the output from just before the first L1A of fill_then_resync, 25% backpressure from its resync."""
+    plan = run.plan
+    return start_sink_schedule(run, [(plan.cycle(marks["first"] - 2), SINK_HOLD, 0),
+                                     (plan.cycle(marks["resync"]), SINK_RANDOM, 25)])
 
 
 def candidate_events(run):

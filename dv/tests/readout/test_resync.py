@@ -4,7 +4,8 @@ from gt_model.fragments import FLUSHED, LOST, NORMAL, REJECTED
 from gt_model.timing import ECR, L1A, RESYNC
 from harness import Setup
 from readout_env import SINK_HOLD, SINK_RANDOM
-from scenarios import check_counters, start_sink_schedule, summary, traffic_run
+from scenarios import (check_counters, fill_then_resync, hold_until_resync, start_sink_schedule, summary,
+                       traffic_run)
 
 ORBIT = 128
 XING = 8
@@ -30,21 +31,11 @@ def fragment_of(run, event):
 async def resync_from_full(dut):
     """From FULL, resync with an L1A in its crossing: cut, flushed fragments, event 0 within 64 crossings."""
     marks = {}
-
-    def commands(plan, rng):
-        first = 76
-        for k in range(72):
-            plan.add(first + 10 * k, L1A)
-        marks["first"] = first
-        marks["resync"] = first + 10 * 71 + 30
-        plan.add(marks["resync"], RESYNC | L1A)
-        for k in range(1, 6):
-            plan.add(marks["resync"] + 20 * k, L1A)
-
-    run = await traffic_run(dut, setup(), salt=21, crossings=1100, commands=commands, stall=25, flush=True)
+    run = await traffic_run(dut, setup(), salt=21, crossings=1100, stall=25, flush=True,
+                            commands=lambda plan, rng: fill_then_resync(plan, marks))
     plan = run.plan
     resync = plan.cycle(marks["resync"])
-    start_sink_schedule(run, [(plan.cycle(marks["first"] - 2), SINK_HOLD, 0), (resync, SINK_RANDOM, 25)])
+    hold_until_resync(run, marks)
     model = await run.finish()
     failures = run.failures + await check_counters(run, skip=AROUND_RESYNC + ("EMPTY_COUNT", "LOST_COUNT"))
     before = [e for e in model.events if e.cycle < resync]

@@ -1,10 +1,9 @@
 import cocotb
 
 from gt_model.fragments import FLUSHED, INCOMPLETE, NORMAL, REJECTED
-from gt_model.timing import BC0, L1A, RESYNC
+from gt_model.timing import BC0
 from harness import Setup
-from readout_env import SINK_HOLD, SINK_RANDOM
-from scenarios import check_counters, start_sink_schedule, summary, traffic_run
+from scenarios import check_counters, fill_then_resync, hold_until_resync, summary, traffic_run
 
 ORBIT = 128
 READY, FULL, OUT_OF_SYNC = 0, 3, 4
@@ -23,15 +22,8 @@ async def out_of_sync_while_full(dut):
     marks = {}
 
     def commands(plan, rng):
-        first = 76
-        for k in range(72):
-            plan.add(first + 10 * k, L1A)
-        marks["first"] = first
+        fill_then_resync(plan, marks)
         marks["no_bc0"] = 6 * ORBIT
-        marks["resync"] = first + 10 * 71 + 30
-        plan.add(marks["resync"], RESYNC | L1A)
-        for k in range(1, 6):
-            plan.add(marks["resync"] + 20 * k, L1A)
 
         # the timing receiver leaves out one BC0 after the L1A FIFO has overflowed
         planned = plan.strobes
@@ -48,7 +40,7 @@ async def out_of_sync_while_full(dut):
     plan = run.plan
     no_bc0 = plan.cycle(marks["no_bc0"])
     resync = plan.cycle(marks["resync"])
-    start_sink_schedule(run, [(plan.cycle(marks["first"] - 2), SINK_HOLD, 0), (resync, SINK_RANDOM, 25)])
+    hold_until_resync(run, marks)
     model = await run.finish()
     failures = run.failures + await check_counters(run, skip=("EMPTY_COUNT", "LOST_COUNT"))
     cause = await run.env.read_field("OOS_CAUSE", "BC0_MISSING")
