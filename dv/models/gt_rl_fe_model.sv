@@ -49,7 +49,7 @@ module gt_rl_fe_model #(
   always @(posedge load[0]) fill(0);
   always @(posedge load[1]) fill(1);
 
-  always @(posedge restart) begin
+  task automatic clear();
     for (int b = 0; b < 2; b++) begin
       for (int i = 0; i < DEPTH; i++) banks[b][i] = '1;
       loaded[b] = 1'b0;
@@ -59,18 +59,12 @@ module gt_rl_fe_model #(
     word = 0;
     switches = 0;
     fetched = 1'b0;
-  end
+  endtask
+
+  always @(posedge restart) clear();
 
   initial begin
-    for (int b = 0; b < 2; b++) begin
-      for (int i = 0; i < DEPTH; i++) banks[b][i] = '1;
-      loaded[b] = 1'b0;
-    end
-    bank = 0;
-    pointer = 0;
-    word = 0;
-    switches = 0;
-    fetched = 1'b0;
+    clear();
     rl_data = '0;
     rl_valid = 1'b0;
   end
