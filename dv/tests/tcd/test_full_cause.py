@@ -61,6 +61,17 @@ async def resync_after_loss(bench, strobes, place):
     return resync
 
 
+async def check_loss_holds_full(bench, strobes, crossings):
+    """An L1A strobe that finds the L1A FIFO full gives FULL from the loss report on."""
+    bench.levels["l1a_fifo"] = L1A_FIFO_DEPTH
+    start = len(bench.seen)
+    await strobes.strobe(L1A)
+    await strobes.crossings(crossings)
+    reported = bench.reported.index(True, start) - start
+    trace = strobes.throttle(start)
+    assert FULL not in trace[:reported] and set(trace[reported:]) == {FULL}, trace
+
+
 @cocotb.test(timeout_time=30, timeout_unit="us")
 async def resync_around_lost_report(dut):
     """A loss reported around a resync belongs to the sequence before it and leaves FULL clear."""
@@ -72,13 +83,7 @@ async def resync_around_lost_report(dut):
     assert int(dut.tcd_csr_synced.value) and int(dut.tcd_throttle.value) == READY
 
     # without a resync a loss gives FULL from its report on, held to the next resync
-    bench.levels["l1a_fifo"] = L1A_FIFO_DEPTH
-    start = len(bench.seen)
-    await strobes.strobe(L1A)
-    await strobes.crossings(3)
-    reported = bench.reported.index(True, start) - start
-    trace = strobes.throttle(start)
-    assert FULL not in trace[:reported] and set(trace[reported:]) == {FULL}, trace
+    await check_loss_holds_full(bench, strobes, 3)
     bench.levels["l1a_fifo"] = 0
     await strobes.strobe(RESYNC)
     await strobes.crossings(2)
@@ -94,13 +99,7 @@ async def resync_around_lost_report(dut):
 
     # an L1A of the first crossing after the resync is lost in the new sequence
     await resync_after_loss(bench, strobes, "broadcast")
-    bench.levels["l1a_fifo"] = L1A_FIFO_DEPTH
-    start = len(bench.seen)
-    await strobes.strobe(L1A)
-    await strobes.crossings(1)
-    reported = bench.reported.index(True, start) - start
-    trace = strobes.throttle(start)
-    assert FULL not in trace[:reported] and set(trace[reported:]) == {FULL}, trace
+    await check_loss_holds_full(bench, strobes, 1)
 
     # an L1A in the strobe of the resync finds the FIFO emptied and is not lost
     start = len(bench.seen)
