@@ -1,11 +1,11 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import FallingEdge
 
 from clu_ref import COLS, ET_MAX, TOWERS, candidates
 from packing import et_word, pack, tag_word
+from unit_reset import start_in_reset
 
 LATENCY = 7
 # primitives leave the primitive generator five cycles after the tower energies
@@ -70,15 +70,9 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.tpg_clu_et_valid.value = 0
-        dut.tpg_clu_prim_valid.value = 0
-        dut.tpg_clu_et.value = 0
-        dut.tpg_clu_prim.value = 0
         dut.csr_clu_cfg.value = cfg_word(RESET_CFG)
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        await ClockCycles(dut.clk, 3)
-        dut.rst_n.value = 1
+        await start_in_reset(dut, ("tpg_clu_et_valid", "tpg_clu_prim_valid", "tpg_clu_et", "tpg_clu_prim"),
+                             cycles_after=0)
         await FallingEdge(dut.clk)
 
     async def step(self):

@@ -1,10 +1,10 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import FallingEdge
 
 from packing import et_word, pack, tag_word
+from unit_reset import start_in_reset
 
 ROWS, COLS = 4, 8
 TOWERS = ROWS * COLS
@@ -125,16 +125,9 @@ class Bench:
         return (xing + distance) % RING
 
     async def reset(self):
-        dut = self.dut
-        dut.rst_n.value = 0
-        dut.tpg_srp_valid.value = 0
-        dut.tpg_srp_et.value = 0
-        dut.halo_srp_in.value = 0
         self.write_cfg()
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        await ClockCycles(dut.clk, 3)
-        dut.rst_n.value = 1
-        await FallingEdge(dut.clk)
+        await start_in_reset(self.dut, ("tpg_srp_valid", "tpg_srp_et", "halo_srp_in"), cycles_after=0)
+        await FallingEdge(self.dut.clk)
 
     def effective_deadline(self):
         return self.deadline if self.deadline else 1

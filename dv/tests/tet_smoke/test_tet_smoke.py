@@ -1,10 +1,10 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from packing import et_word, pack, tag_word
+from unit_reset import start_in_reset
 
 TOWERS = 32
 LATENCY = 5
@@ -61,13 +61,8 @@ def random_cfg(rng):
 
 
 async def reset(dut):
-    dut.rst_n.value = 0
-    dut.tpg_tet_valid.value = 0
-    dut.tpg_tet_et.value = 0
     dut.csr_tet_cfg.value = cfg_word(RESET_CFG)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    await ClockCycles(dut.clk, 3)
-    dut.rst_n.value = 1
+    await start_in_reset(dut, ("tpg_tet_valid", "tpg_tet_et"), cycles_after=0)
     await FallingEdge(dut.clk)
 
 

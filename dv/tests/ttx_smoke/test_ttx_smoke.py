@@ -1,10 +1,10 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import FallingEdge
 
 from packing import pack
+from unit_reset import start_in_reset
 
 TOWERS = 32
 # from the capture inside the block, a cycle behind the capture phase at the ports
@@ -79,17 +79,8 @@ def expected_frame(c):
 
 
 async def reset(dut):
-    dut.rst_n.value = 0
-    dut.bxa_capture.value = 0
-    dut.tpg_ttx_valid.value = 0
-    dut.tet_ttx_valid.value = 0
-    dut.tpg_ttx_prim.value = 0
-    dut.tet_ttx_sums.value = 0
-    dut.clu_ttx_valid.value = 0
-    dut.clu_ttx_cand.value = 0
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    await ClockCycles(dut.clk, 3)
-    dut.rst_n.value = 1
+    await start_in_reset(dut, ("bxa_capture", "tpg_ttx_valid", "tet_ttx_valid", "tpg_ttx_prim", "tet_ttx_sums",
+                               "clu_ttx_valid", "clu_ttx_cand"), cycles_after=0)
     await FallingEdge(dut.clk)
 
 
