@@ -3,13 +3,16 @@ import cocotb
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.trigger import TriggerModel
 from cluster_bench import (
+    ET_MAX,
     ORBIT,
     ClusterRun,
     candidate,
     cluster_config,
     compare_passes,
     recompute,
+    settings_of,
     tower,
+    write_settings,
 )
 
 XING = 8
@@ -331,3 +334,135 @@ async def settings_change_at_bc0(dut):
             differ = [i for i in window if lanes.get(i) != by_index[i].lanes]
             dut._log.info("switching %+d crossing around crossing %d changes frames %s", shift, switch.index, differ)
             assert differ, "the test cannot tell a switch one crossing off"
+
+
+def isolation_boundary(entries, row, column, d_row, d_column, outside):
+    """A seed of 1,000 whose 2 x 2 core towards (d_row, d_column) holds 2,800, with `outside` spread
+    over the other five towers of its 3 x 3, so that E - core equals the core at 2,800."""
+    entries[tower(row, column)] = 1000
+    for r, c in ((row + d_row, column), (row, column + d_column), (row + d_row, column + d_column)):
+        entries[tower(r, c)] = 600
+    others = [(row + a, column + b) for a in (-1, 0, 1) for b in (-1, 0, 1)
+              if a not in (0, d_row) or b not in (0, d_column)]
+    for k, (r, c) in enumerate(others):
+        entries[tower(r, c)] = outside // 5 + (1 if k < outside % 5 else 0)
+
+
+# one orbit per setting, each with tiles that need it
+EXTREMES = (
+    dict(clu_seed=0, clu_shift=0, clu_iso_frac=0),
+    dict(clu_seed=0xFFFF, clu_shift=15, clu_iso_frac=255),
+    dict(clu_seed=0xFFFE, clu_shift=15, clu_iso_frac=255),
+    dict(clu_seed=40000, clu_shift=15, clu_iso_frac=255),
+    dict(clu_seed=100, clu_shift=8, clu_iso_frac=128),
+)
+TILE_CROSSINGS = (10, 20, 30)
+
+
+def extreme_tiles(rng):
+    tiles = []
+    # threshold 0, shift 0, fraction 0: Et 1 seeds, a clamp at 255 and lone inner seeds not isolated
+    lone = {tower(1, 2): 1, tower(2, 5): 1, tower(0, 7): 1}
+    small = {tower(1, 1): 100, tower(0, 1): 20, tower(2, 2): 30, tower(3, 6): 5000}
+    tiles.append((lone, small, {}))
+    # threshold 65,535: no seed in a full tile
+    full = {t: (ET_MAX, True) for t in range(32)}
+    mixed = {t: ET_MAX if t % 3 else rng.randint(1, ET_MAX) for t in range(32)}
+    tiles.append((full, mixed, {}))
+    # threshold 65,534: only a tower at 65,535, among towers at 65,534
+    peak = {t: ET_MAX - 1 for t in range(32)}
+    peak[tower(1, 3)] = ET_MAX
+    corner = {tower(3, 7): ET_MAX, tower(3, 6): ET_MAX - 1, tower(2, 7): ET_MAX - 1}
+    tiles.append((peak, corner, dict(full)))
+    # shift 15 and fraction 255 on the largest sum without saturation
+    big = {tower(1, 3): ET_MAX - 1}
+    for d_row in (-1, 0, 1):
+        for d_column in (-1, 0, 1):
+            if (d_row, d_column) != (0, 0):
+                big[tower(1 + d_row, 3 + d_column)] = ET_MAX - 2
+    big.update({tower(2, 6): 50000, tower(1, 6): 1000, tower(3, 7): 1000, tower(3, 0): 40001})
+    tiles.append((big, {tower(2, 1): 40000, tower(2, 5): 40001}, {}))
+    # fraction 128: 256 (E - core) equal to 128 E is not isolated, one count less outside is
+    boundary = {}
+    isolation_boundary(boundary, 1, 2, 1, 1, 2800)
+    isolation_boundary(boundary, 2, 5, 1, 1, 2799)
+    tiles.append((boundary, {}, {}))
+    return tiles
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def settings_extremes(dut):
+    """Threshold 0, 65,534 and 65,535, shift 0 and 15 and fraction 0, 128 and 255, one orbit each,
+    written mid-orbit and in force from the BC0-tagged crossing."""
+    run = ClusterRun(dut, 41)
+    configs = [cluster_config(**values) for values in EXTREMES]
+    wanted = [(values["clu_seed"], values["clu_shift"], values["clu_iso_frac"]) for values in EXTREMES]
+    tiles = extreme_tiles(run.rng)
+    events = {}
+    for orbit, orbit_tiles in enumerate(tiles):
+        for crossing, entries in zip(TILE_CROSSINGS, orbit_tiles):
+            if entries:
+                events[ORBIT * orbit + crossing] = entries
+    traffic = await run.start(configs[0], events, orbits=len(configs) + 1)
+    for orbit, config in enumerate(configs[1:]):
+        await run.env.until(traffic.first + XING * (ORBIT * orbit + 40))
+        await write_settings(run.env, config)
+    await run.finish()
+
+    def frame_of(orbit, index):
+        frame = run.check_towers(ORBIT * orbit + TILE_CROSSINGS[index])
+        run.describe(frame)
+        assert settings_of(frame) == wanted[orbit], f"orbit {orbit}: settings {settings_of(frame)} in force"
+        return frame
+
+    def energy(found, shift):
+        return 255 if found.saturated else min(255, found.cluster_et >> shift)
+
+    # threshold 0, shift 0, fraction 0
+    frame = frame_of(0, 0)
+    assert seeds_of(frame) == [tower(0, 7), tower(1, 2), tower(2, 5)], seeds_of(frame)
+    assert all(c.energy == 1 and not c.isolation and c.core == c.cluster_et for c in frame.clusters.candidates)
+    frame = frame_of(0, 1)
+    assert seeds_of(frame) == [tower(1, 1), tower(3, 6)], seeds_of(frame)
+    assert candidate(frame, tower(1, 1)).energy == 150 and candidate(frame, tower(3, 6)).energy == 255
+    assert not candidate(frame, tower(1, 1)).isolation
+    quiet = [f for f in run.model.frames if settings_of(f) == wanted[0] and not any(f.towers.et)]
+    assert len(quiet) > 40 and not any(f.clusters.count for f in quiet), "an empty tile has a seed at threshold 0"
+
+    # threshold 65,535
+    for index in (0, 1):
+        frame = frame_of(1, index)
+        assert ET_MAX in frame.towers.et and frame.clusters.count == 0
+
+    # threshold 65,534: one seed at 65,535 whatever its neighbours, energy 255 at shift 15
+    frame = frame_of(2, 0)
+    assert seeds_of(frame) == [tower(1, 3)], seeds_of(frame)
+    found = candidate(frame, tower(1, 3))
+    assert found.saturated and found.energy == 255 and found.cluster_et == ET_MAX + 8 * (ET_MAX - 1)
+    assert found.isolation, "fraction 255 isolates every inner seed"
+    frame = frame_of(2, 1)
+    assert seeds_of(frame) == [tower(3, 7)] and not candidate(frame, tower(3, 7)).isolation
+    frame = frame_of(2, 2)
+    assert seeds_of(frame) == [tower(0, 0)], "of a flat tile only tower 0 is a seed"
+
+    # threshold 40,000, shift 15, fraction 255
+    frame = frame_of(3, 0)
+    assert seeds_of(frame) == [tower(1, 3), tower(2, 6), tower(3, 0)], seeds_of(frame)
+    found = candidate(frame, tower(1, 3))
+    assert found.cluster_et == ET_MAX - 1 + 8 * (ET_MAX - 2) and not found.saturated
+    assert found.energy == found.cluster_et >> 15 == 17 and found.isolation
+    assert 256 * (found.cluster_et - found.core) >= 128 * found.cluster_et, "a fraction of 128 would isolate it"
+    assert candidate(frame, tower(2, 6)).energy == 1 and candidate(frame, tower(2, 6)).isolation
+    assert candidate(frame, tower(3, 0)).energy == 1 and not candidate(frame, tower(3, 0)).isolation
+    frame = frame_of(3, 1)
+    assert seeds_of(frame) == [tower(2, 5)], "40,000 is no seed at threshold 40,000"
+    assert candidate(frame, tower(2, 5)).energy == 1
+
+    # fraction 128 at the boundary of the compare
+    frame = frame_of(4, 0)
+    assert seeds_of(frame) == [tower(1, 2), tower(2, 5)], seeds_of(frame)
+    equal, below = candidate(frame, tower(1, 2)), candidate(frame, tower(2, 5))
+    assert equal.core == 2800 and equal.cluster_et == 5600 and not equal.isolation
+    assert below.core == 2800 and below.cluster_et == 5599 and below.isolation
+    for found in (equal, below):
+        assert found.energy == energy(found, 8)
