@@ -1,7 +1,7 @@
 import cocotb
 
 from gt_model.fragments import (
-    CAND_BAD, CAND_SINGLE, CANDIDATE_BLOCK, FLAG_BAD, NORMAL, PRIM_BAD, VERSION, flag_block, words_of,
+    CAND_BAD, CAND_SINGLE, CANDIDATE_BLOCK, FLAG_BAD, NORMAL, PRIM_BAD, TYPE_NAMES, VERSION, flag_block, words_of,
 )
 from gt_model.readout import FLAG_FORCED
 from gt_model.regs import REGS
@@ -201,3 +201,90 @@ async def candidate_parts(dut):
 def plan_index(plan, event):
     """The planned crossing of an L1A, found by its crossing's start cycle."""
     return next(l1a.index for l1a in plan.l1as if l1a.cycle == event.cycle)
+
+
+ROWS = 1024
+WRAP_CROSSINGS = 1400
+# (crossing of the write to latency 0, first and last L1A crossing at latency 0) of each pass
+PASSES_AT_ZERO = {"unwritten": (390, 400, 556), "stale stamp": (1090, 1100, 1256)}
+RESTORE = 10
+# every front end sends 78 words per L1A, so L1As closer than about 10 crossings fill the slots
+ZERO_SPACING = 12
+
+
+def zero_l1as(name):
+    _, first, last = PASSES_AT_ZERO[name]
+    return list(range(first, last + 1, ZERO_SPACING))
+
+
+def mark_tag(plan, tag, towers):
+    """Tower Et values in the record of the crossing with the given tag."""
+    position = next(p for p, capture in enumerate(plan.captures) if capture.xing == tag)
+    for tower, et in towers.items():
+        plan.trigger.mark(position - 1, tower, et)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def stale_stamp_after_wrap(dut):
+    """L1As at latency 0 read the row of their own crossing before its record is written. Before the
+    buffer wraps the row was never written, after it the row holds, under another stamp, a record of
+    1,024 crossings earlier that had candidates. Both give a bad candidate part among the other bad
+    parts, counted as stale, with the output under backpressure."""
+    def commands(plan, rng):
+        quiet = [(write - 2, last + RESTORE + 4) for write, _, last in PASSES_AT_ZERO.values()]
+        for index in poisson_crossings(rng, LATENCY + 16, WRAP_CROSSINGS - 40, mean=16):
+            if not any(first <= index <= last for first, last in quiet):
+                plan.add(index, L1A)
+        for name in PASSES_AT_ZERO:
+            for index in zero_l1as(name):
+                plan.add(index, L1A)
+
+    def records(run):
+        plan, rng = run.plan, seeded(run.seed, 44)
+        # rows that the second pass finds under an old stamp hold one to three hits
+        for index in zero_l1as("stale stamp"):
+            choices = range(index % 2, 32, 2)
+            hits = {rng.choice(choices): rng.randint(1000, 20000) for _ in range(rng.randint(1, 3))}
+            mark_tag(plan, index - ROWS, hits)
+
+    setup = Setup(orbit_length=128, latency=LATENCY, zs_mode=2, rin_timeout=255)
+    run = await traffic_run(dut, setup, salt=43, crossings=WRAP_CROSSINGS, commands=commands, stall=25,
+                            before_start=records)
+    env, plan = run.env, run.plan
+    for name, (write, _, last) in PASSES_AT_ZERO.items():
+        await env.until(plan.cycle(write))
+        await env.write_reg("L1B_LATENCY", VALUE=0)
+        await env.until(plan.cycle(last + RESTORE))
+        await env.write_reg("L1B_LATENCY", VALUE=LATENCY)
+    model = await run.finish()
+    failures = run.failures + await check_counters(run)
+    dut._log.info("%s", summary(run))
+    assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
+
+    frames = run.trigger.frames
+    stale = []
+    for name in PASSES_AT_ZERO:
+        events = [e for e in model.events if plan_index(plan, e) in zero_l1as(name)]
+        assert len(events) == len(zero_l1as(name))
+        held = []
+        for e in events:
+            assert e.tag == e.crossing.xing, f"{e.name}: tag {e.tag} read at latency 0"
+            written = [f for f in frames if f.xing % ROWS == e.tag % ROWS and f.capture < e.cycle]
+            if name == "unwritten":
+                assert not written, f"{e.name}: row {e.tag % ROWS} was written"
+            else:
+                assert written[-1].xing == e.tag - ROWS, f"{e.name}: row holds crossing {written[-1].xing}"
+                held.append(written[-1].clusters.count)
+            assert e.observed.status & EVERY_PART == EVERY_PART, f"{e.name}: status {e.observed.status:#x}"
+            if e.observed.kind == NORMAL:
+                assert e.observed.beats[CANDIDATE_BLOCK:CANDIDATE_BLOCK + 2] == [0xC0000000, 0]
+        dut._log.info("%s: %d L1As at latency 0, %s; candidates in the rows read: %s", name, len(events),
+                      sorted({TYPE_NAMES[e.observed.kind] for e in events}), held)
+        assert sum(1 for e in events if e.observed.kind == NORMAL) >= len(events) // 2
+        if name == "stale stamp":
+            assert sum(1 for count in held if count) >= len(held) // 2, "the old rows held few candidates"
+        stale += events
+    assert model.counters.l1b_stale == 3 * len(stale)
+    ordinals = {e.ordinal for e in stale}
+    assert not [e.name for e in model.events if e.ordinal not in ordinals and e.record.status]
+    assert len(candidate_events(run)) >= 20
