@@ -163,6 +163,32 @@ Cluster finder
 The cases are built from exact tower ``Et`` at the top level, and each test also checks that the
 model finds the seeds, isolation, error or energy that the case is about.
 
+``trigger_cluster_random`` sends a random tile on every second crossing for 16 orbits of 64
+crossings. The tiles are dense small values around the seed threshold, two or three levels that form
+plateaus and equal neighbours, eight-seed grids, showers (some on a tower corner), towers near
+saturation, flat tiles, sparse tiles and seeds whose isolation compare falls at equality. New
+settings are written mid-orbit in every orbit and take effect at the next BC0, and six of the orbits
+hold one register field at an extreme: ``CLU_SEED`` at 0 and 65,535, ``CLU_CFG.SHIFT`` at 0 and 15
+and ``CLU_CFG.ISO_FRAC`` at 0 and 255. Bunch mismatches, broken CRCs and an unlock put towers in
+error. Besides comparing lane 2, the test checks on the model's crossings that:
+
+* every case of the table below was reached, and every extreme was in force on a crossing with seeds,
+* a second implementation of the rules, written in the test, gives the model's candidates on every
+  crossing,
+* each of eleven misreadings of the rules would have changed lane 2 on some crossing (an inclusive
+  threshold or isolation compare, ties given to the higher index, isolation on the edge, a core of
+  the seed and one neighbour, no saturation rule, an energy or sum that wraps, the error or
+  fine-grain bit taken from the wrong towers, and descending order),
+* the settings switched one crossing early or late would have changed lane 2 at half of the BC0
+  changes or more.
+
+``settings_extremes`` in ``trigger_cluster`` covers the same field extremes with directed tiles, and
+also the isolation compare at equality with ``ISO_FRAC`` 128. The candidate part of the latency
+buffer is read in ``readout_candidates`` with a corrected single error, a double error, rows not
+written since reset and, once the buffer has wrapped, rows that hold an older stamp, all with 25%
+random output backpressure. The last two are read with ``L1B_LATENCY`` at 0, which reads the row of
+the L1A's own crossing before it is written.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 38 28
@@ -172,37 +198,37 @@ model finds the seeds, isolation, error or energy that the case is about.
      - Tests
    * - equal neighbours, only the lower index a seed
      - ``gt_clu_cov.c_equal_neighbours``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - flat 2 x 2 plateau
      - ``gt_clu_cov.c_flat_plateau``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - eight seeds in one tile
      - ``gt_clu_cov.c_eight_seeds``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - seed on the tile edge
      - ``gt_clu_cov.c_edge_seed``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - seed on a tile corner
      - ``gt_clu_cov.c_corner_seed``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - corner hit that keeps its isolation
      - ``gt_clu_cov.c_corner_hit_isolated``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - local maximum at the seed threshold
      - ``gt_clu_cov.c_seed_at_threshold``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - seed one above the threshold
      - ``gt_clu_cov.c_seed_above_threshold``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - tower in error in a seed's 3 x 3
      - ``gt_clu_cov.c_error_in_cluster``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - saturated tower in a seed's 3 x 3
      - ``gt_clu_cov.c_saturated_tower``
-     - ``trigger_cluster``
+     - ``trigger_cluster``, ``trigger_cluster_random``
    * - cluster settings changed at BC0
      - ``gt_clu_cov.c_settings_change_at_bc0``
-     - ``trigger_cluster``, ``trigger_config``
+     - ``trigger_cluster``, ``trigger_cluster_random``, ``trigger_config``
 
 Selective readout
 -----------------
