@@ -46,8 +46,8 @@ TESTS += [
 TESTS += [
     dict(name="trigger_cluster", toplevel="gt_trigger_tb", filelists=TOP, module="test_cluster",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
-    dict(name="trigger_cluster_random", toplevel="gt_trigger_tb", filelists=TOP, module="test_cluster_random",
-         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3], timeout=300),
+    dict(name="trigger_cluster_random", toplevel="gt_trigger_tb", filelists=TOP,
+         module="test_cluster_random", env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3]),
 ]
 
 # the tests drive and read only the bench's own signals, so Verilator exposes no other module
