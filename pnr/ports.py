@@ -313,7 +313,8 @@ def main():
             continue
         early_margin = first - earliest
         late_margin = latest - last
-        through = ", ".join(sorted({first_from, last_from} - {""}))
+        through = ", ".join(f"{source} at {corner}"
+                            for corner, source in (("BC", first_from), ("WC", last_from)) if source)
         print(f"{sender:7s} {output:20s} {receiver:8s} {port:20s} {bits:5d} "
               f"{earliest:7.1f} {first:8.1f} {early_margin:7.1f} {latest:7.1f} "
               f"{last:7.1f} {late_margin:7.1f}  {through}")
