@@ -5,29 +5,38 @@ module gt_l1b_order_fv
     // 0 follows one L1A to its descriptor, 1 checks the classes of every L1A
     parameter int unsigned CHECK = 0
 ) (
-    input logic                         clk,
-    // fast commands, applied at crossing starts
-    input logic                         l1a,
-    input logic                         resync,
-    input logic                         ecr,
-    input logic           [ XING_W-1:0] xing,
-    input logic           [BUNCH_W-1:0] bunch,
-    input logic           [ORBIT_W-1:0] orbit,
-    input logic                         crossing_start,
-    input gt_throttle_e                 throttle,
-    // latency buffer and slot ring
-    input gt_l1b_lookup_t               lookup,
-    input logic                         slots_free,
-    input logic           [ SLOT_W-1:0] slot,
+    input logic                              clk,
+    // timing receiver and configuration
+    input logic             [      FC_W-1:0] fc_cmd,
+    input logic                              fc_strobe,
+    input gt_timing_cfg_t                    timing_cfg,
+    input gt_throttle_cfg_t                  throttle_cfg,
+    input logic             [LB_INDEX_W-1:0] latency,
+    input gt_inject_t                        inject,
+    // throttle inputs of the slot ring and the event builder
+    input logic             [      SLOT_W:0] open_slots,
+    input logic             [ BLOCK_PTR_W:0] occupancy,
+    // trigger path records
+    input gt_prim_t                          prim,
+    input logic                              prim_valid,
+    input gt_sums_t                          sums,
+    input logic                              sums_valid,
+    input gt_srflags_t                       srflags,
+    input logic                              srflags_valid,
+    input gt_candidates_t                    cand,
+    input logic                              cand_valid,
+    // slot ring
+    input logic                              slots_free,
+    input logic             [    SLOT_W-1:0] slot,
     // output handler
-    input logic                         desc_pop,
+    input logic                              desc_pop,
     // choice of the tracked L1A
-    input logic                         pick
+    input logic                              pick
 );
 
   localparam int unsigned OutW = EVENT_W + 2;
   localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
-  localparam logic [PHASE_W-1:0] LookupPhase = PHASE_W'(3);
+  localparam int unsigned PendingCountW = PENDING_PTR_W + 1;
 
   // reset in the first cycle only
   logic started_q = 1'b0;
@@ -35,75 +44,87 @@ module gt_l1b_order_fv
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
-  // Crossings of eight cycles, cut short only by a resync. L1A and ECR come
-  // at a crossing start, and the record of the crossing is decoded in its
-  // fourth cycle.
-  logic [PHASE_W-1:0] phase_q;
-  logic running_q;
-  logic lookup_valid_q;
+  // timing unit, with free fast commands
+  gt_timing_t timing;
+  gt_throttle_e throttle;
+  gt_throttle_e throttle_next;
+  logic apply;
+  logic running;
+  logic synced;
+  gt_oos_cause_t oos_cause;
+  logic [L1A_FIFO_PTR_W:0] fifo_count;
+  logic lost;
+  logic runs_full;
+
+  gt_tcd u_tcd (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fc_tcd_cmd          (fc_cmd),
+      .fc_tcd_strobe       (fc_strobe),
+      .csr_tcd_timing_cfg  (timing_cfg),
+      .csr_tcd_throttle_cfg(throttle_cfg),
+      .l1b_tcd_open_slots  (open_slots),
+      .l1b_tcd_fifo_count  (fifo_count),
+      .l1b_tcd_lost        (lost),
+      .l1b_tcd_runs_full   (runs_full),
+      .evb_tcd_occupancy   (occupancy),
+      .tcd_timing          (timing),
+      .tcd_throttle        (throttle),
+      .tcd_throttle_next   (throttle_next),
+      .tcd_csr_apply       (apply),
+      .tcd_csr_running     (running),
+      .tcd_csr_synced      (synced),
+      .tcd_csr_oos_cause   (oos_cause)
+  );
+
+  // latency buffer, for the lookup of each crossing's record
+  logic inject_done;
+  gt_l1b_lookup_t lookup;
+  logic lookup_valid;
   logic lookup_new;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase_q        <= '0;
-      running_q      <= 1'b0;
-      lookup_valid_q <= 1'b0;
-    end else begin
-      if (crossing_start) begin
-        phase_q   <= PHASE_W'(1);
-        running_q <= 1'b1;
-      end else if (running_q) begin
-        phase_q <= phase_q + 1'b1;
-      end
-      if (lookup_new) begin
-        lookup_valid_q <= 1'b1;
-      end
-    end
-  end
+  gt_l1b_lbuf u_lbuf (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .tcd_timing              (timing),
+      .csr_lbuf_latency        (latency),
+      .csr_inject              (inject),
+      .lbuf_csr_inject_done    (inject_done),
+      .tpg_l1b_prim            (prim),
+      .tpg_l1b_valid           (prim_valid),
+      .tet_l1b_sums            (sums),
+      .tet_l1b_valid           (sums_valid),
+      .srp_l1b_flags           (srflags),
+      .srp_l1b_valid           (srflags_valid),
+      .clu_l1b_cand            (cand),
+      .clu_l1b_valid           (cand_valid),
+      .lbuf_events_lookup      (lookup),
+      .lbuf_events_lookup_valid(lookup_valid),
+      .lbuf_events_lookup_new  (lookup_new)
+  );
 
-  assign lookup_new = running_q && !crossing_start && phase_q == LookupPhase;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assume (crossing_start == (resync || (running_q && phase_q == '0) || (!running_q && (l1a || ecr))));
-      assume (!(l1a || ecr) || crossing_start);
-    end
-  end
-
-  gt_timing_t timing;
-  always_comb begin
-    timing        = '0;
-    timing.xing   = xing;
-    timing.bunch  = bunch;
-    timing.orbit  = orbit;
-    timing.l1a    = l1a;
-    timing.resync = resync;
-    timing.ecr    = ecr;
-  end
-
-  logic                                   slots_flush;
-  logic                                   slots_alloc;
-  logic           [     EVENT_W-1:0]      slots_event_number;
-  logic                                   flags_valid;
-  logic           [      SLOT_W-1:0]      flags_slot;
-  logic           [  NUM_TOWERS-1:0][1:0] flags;
-  logic                                   runs_flush;
-  logic                                   runs_close;
-  logic                                   runs_append;
-  logic           [     EVENT_W-1:0]      runs_event_number;
-  logic                                   runs_consume;
-  logic                                   runs_consume_own;
-  logic           [     EVENT_W-1:0]      runs_consume_number;
-  logic                                   runs_valid;
-  logic                                   runs_flushed;
-  logic                                   runs_renumbered;
-  logic           [     EVENT_W-1:0]      runs_first;
-  gt_frag_desc_t                          desc;
-  logic                                   desc_valid;
-  logic           [L1A_FIFO_PTR_W:0]      fifo_count;
-  logic                                   lost;
-  gt_l1b_events_t                         csr_events;
-  logic           [     EVENT_W-1:0]      next_event;
+  logic                                 slots_flush;
+  logic                                 slots_alloc;
+  logic           [   EVENT_W-1:0]      slots_event_number;
+  logic                                 flags_valid;
+  logic           [    SLOT_W-1:0]      flags_slot;
+  logic           [NUM_TOWERS-1:0][1:0] flags;
+  logic                                 runs_flush;
+  logic                                 runs_close;
+  logic                                 runs_append;
+  logic           [   EVENT_W-1:0]      runs_event_number;
+  logic                                 runs_consume;
+  logic                                 runs_consume_own;
+  logic           [   EVENT_W-1:0]      runs_consume_number;
+  logic                                 runs_valid;
+  logic                                 runs_flushed;
+  logic                                 runs_renumbered;
+  logic           [   EVENT_W-1:0]      runs_first;
+  logic                                 runs_merge;
+  gt_frag_desc_t                        desc;
+  logic                                 desc_valid;
+  gt_l1b_events_t                       csr_events;
+  logic           [   EVENT_W-1:0]      next_event;
 
   gt_l1b_events u_events (
       .clk                       (clk),
@@ -111,7 +132,7 @@ module gt_l1b_order_fv
       .tcd_timing                (timing),
       .tcd_throttle              (throttle),
       .lbuf_events_lookup        (lookup),
-      .lbuf_events_lookup_valid  (lookup_valid_q),
+      .lbuf_events_lookup_valid  (lookup_valid),
       .lbuf_events_lookup_new    (lookup_new),
       .events_slots_flush        (slots_flush),
       .events_slots_alloc        (slots_alloc),
@@ -132,6 +153,7 @@ module gt_l1b_order_fv
       .runs_events_flushed       (runs_flushed),
       .runs_events_renumbered    (runs_renumbered),
       .runs_events_first         (runs_first),
+      .runs_events_merge         (runs_merge),
       .l1b_evb_desc              (desc),
       .l1b_evb_desc_valid        (desc_valid),
       .evb_l1b_desc_pop          (desc_pop),
@@ -154,7 +176,9 @@ module gt_l1b_order_fv
       .runs_events_valid         (runs_valid),
       .runs_events_flushed       (runs_flushed),
       .runs_events_renumbered    (runs_renumbered),
-      .runs_events_first         (runs_first)
+      .runs_events_first         (runs_first),
+      .runs_events_merge         (runs_merge),
+      .runs_tcd_full             (runs_full)
   );
 
   // the output handler pops only a shown descriptor
@@ -164,9 +188,15 @@ module gt_l1b_order_fv
     end
   end
 
-  // Event numbers, loss and classes as the specification gives them. The
-  // loss of an L1A shows on the lost port in the next cycle, so the count of
-  // L1A FIFO entries and the write index take that L1A one cycle late.
+  // Event numbers, loss and classes as the specification gives them. An L1A
+  // away from a crossing start comes from a misplaced strobe, which raises
+  // out-of-sync, so it is never normal. The loss of an L1A shows on the lost
+  // port in the next cycle, so the count of L1A FIFO entries and the write
+  // index take that L1A one cycle late.
+  logic l1a;
+  logic resync;
+  logic ecr;
+  logic misplaced;
   logic [EVENT_W-1:0] next_q;
   logic [EVENT_W-1:0] number;
   logic lost_state_q;
@@ -175,6 +205,8 @@ module gt_l1b_order_fv
   logic l1a_q;
   logic ecr_apply;
   logic accepted;
+  logic loses;
+  logic normal;
   logic [FifoCountW-1:0] entries_q;
   logic [FifoCountW-1:0] entries;
   logic [L1A_FIFO_PTR_W-1:0] write_index_q;
@@ -184,12 +216,20 @@ module gt_l1b_order_fv
   logic fifo_pop;
   logic may_lose_q;
 
+  assign l1a = timing.l1a;
+  assign resync = timing.resync;
+  assign ecr = timing.ecr;
+  assign misplaced = l1a && !timing.xing_start;
+
   assign accepted = l1a_q && !lost;
   assign lost_state = lost || (lost_state_q && !resync_q);
   assign ecr_apply = ecr && (resync || !lost_state);
   assign number = (resync || ecr_apply) ? '0 : next_q;
   assign entries = entries_q + FifoCountW'(accepted);
   assign write_index = write_index_q + L1A_FIFO_PTR_W'(accepted);
+  assign loses = !resync && (lost_state || entries == FifoCountW'(L1A_FIFO_DEPTH));
+  assign normal = !misplaced && (resync || throttle == THROTTLE_READY
+                                 || throttle == THROTTLE_WARNING) && slots_free;
   assign pop = desc_pop && desc_valid;
   assign fifo_pop = pop && !resync
       && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY);
@@ -211,7 +251,7 @@ module gt_l1b_order_fv
       lost_state_q  <= lost_state;
       resync_q      <= resync;
       l1a_q         <= l1a;
-      may_lose_q    <= !resync && (lost_state || entries == FifoCountW'(L1A_FIFO_DEPTH));
+      may_lose_q    <= loses;
       entries_q     <= resync ? '0 : entries - FifoCountW'(fifo_pop);
       write_index_q <= write_index;
       pending_q     <= pending_q + OutW'(l1a) - OutW'(pop);
@@ -223,16 +263,20 @@ module gt_l1b_order_fv
   logic [OutW-1:0] ahead_q;
   logic [EVENT_W-1:0] tracked_number_q;
   logic tracked_normal_q;
+  logic tracked_misplaced_q;
   logic tracked_flushed_q;
   logic tracked_new_q;
   logic tracked_lost_q;
   logic tracked_lost;
   logic [L1A_FIFO_PTR_W-1:0] tracked_index_q;
   logic tracked_pop;
+  gt_event_type_e tracked_class;
   gt_event_type_e tracked_type;
 
-  assign tracked_lost = tracked_new_q ? lost : tracked_lost_q;
-  assign tracked_pop  = tracking_q && pop && ahead_q == '0;
+  assign tracked_lost  = tracked_new_q ? lost : tracked_lost_q;
+  assign tracked_pop   = tracking_q && pop && ahead_q == '0;
+
+  assign tracked_class = tracked_normal_q ? EVENT_NORMAL : EVENT_EMPTY;
 
   always_comb begin
     if (tracked_flushed_q || resync) begin
@@ -240,7 +284,7 @@ module gt_l1b_order_fv
     end else if (tracked_lost) begin
       tracked_type = EVENT_LOST;
     end else begin
-      tracked_type = tracked_normal_q ? EVENT_NORMAL : EVENT_EMPTY;
+      tracked_type = tracked_class;
     end
   end
 
@@ -251,14 +295,14 @@ module gt_l1b_order_fv
     end else begin
       tracked_new_q <= 1'b0;
       if (!tracking_q && pick && l1a) begin
-        tracking_q <= 1'b1;
-        tracked_new_q <= 1'b1;
-        ahead_q <= pending_q - OutW'(pop);
-        tracked_number_q <= number;
-        tracked_normal_q  <= (resync || throttle == THROTTLE_READY
-                              || throttle == THROTTLE_WARNING) && slots_free;
-        tracked_flushed_q <= 1'b0;
-        tracked_index_q <= write_index;
+        tracking_q          <= 1'b1;
+        tracked_new_q       <= 1'b1;
+        ahead_q             <= pending_q - OutW'(pop);
+        tracked_number_q    <= number;
+        tracked_normal_q    <= normal;
+        tracked_misplaced_q <= misplaced;
+        tracked_flushed_q   <= 1'b0;
+        tracked_index_q     <= write_index;
       end else if (tracking_q) begin
         tracked_lost_q <= tracked_lost;
         if (resync) begin
@@ -315,10 +359,17 @@ module gt_l1b_order_fv
         // the tracked L1A gives exactly its descriptor, in its place and with its number
         assert (!tracked_pop || desc.event_type == tracked_type);
         assert (!tracked_pop || runs_renumbered || desc.event_number == tracked_number_q);
-        cover (tracked_pop && tracked_type == EVENT_FLUSHED && tracked_number_q == 24'd1);
-        cover (tracked_pop && tracked_type == EVENT_NORMAL && tracked_number_q == 24'd1);
-        cover (tracked_pop && tracked_type == EVENT_EMPTY && ecr_apply);
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (tracked_pop && tracked_type == EVENT_FLUSHED && tracked_number_q == 24'd1);
+      cover (tracked_pop && tracked_type == EVENT_NORMAL);
+      cover (tracked_pop && tracked_type == EVENT_EMPTY && ecr_apply);
+      cover (tracked_pop && tracked_type == EVENT_EMPTY && tracked_misplaced_q);
+      cover (misplaced && !loses && u_events.pending_count_q == PendingCountW'(3));
     end
   end
 
@@ -328,46 +379,109 @@ module gt_l1b_order_fv
         // an L1A is lost exactly when the L1A FIFO is full or an earlier one was lost
         assert (!l1a_q || lost == may_lose_q);
         assert (l1a_q || !lost);
-        // normal events, and only they, take a slot
-        assert (slots_alloc == (l1a && !(!resync && (lost_state || entries == FifoCountW'(
-                L1A_FIFO_DEPTH))) && (resync || throttle == THROTTLE_READY
-                || throttle == THROTTLE_WARNING) && slots_free));
+        // normal events, and only they, take a slot, and a misplaced L1A never does
+        assert (slots_alloc == (l1a && !loses && normal));
         assert (fifo_count == entries);
-        // lemmas for k-induction
+      end
+    end
+  end
+
+  // timing, record lookup and pending L1A state named by the lemmas
+  logic [PHASE_W-1:0] phase;
+  logic [XING_W-1:0] xing;
+  logic [PENDING_PTR_W-1:0] pending_head;
+  logic [PendingCountW-1:0] pending_count;
+  logic [PENDING_DEPTH-1:0] pending_held;
+  logic [PENDING_DEPTH-1:0] pending_current;
+  logic [PendingCountW-1:0] current_count;
+  logic [PendingCountW-1:0] older_count;
+  logic looked_up;
+
+  assign phase = u_tcd.phase_q;
+  assign xing = timing.xing;
+  assign pending_head = u_events.pending_head_q;
+  assign pending_count = u_events.pending_count_q;
+  assign looked_up = lookup_valid && lookup.xing == xing;
+
+  always_comb begin
+    current_count = '0;
+    older_count   = '0;
+    for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
+      pending_held[entry] = PendingCountW'(PENDING_PTR_W'(PENDING_PTR_W'(entry) - pending_head))
+          < pending_count;
+      pending_current[entry] = u_events.pending_q[entry].xing == xing;
+      if (pending_held[entry] && pending_current[entry]) begin
+        current_count = current_count + 1'b1;
+      end
+      if (pending_held[entry] && !pending_current[entry]) begin
+        older_count = older_count + 1'b1;
+      end
+    end
+  end
+
+  // Lemmas for k-induction. A crossing lasts eight cycles unless a resync
+  // cuts it short, and its record is read in its second cycle and looked up
+  // in its fourth. L1As of the crossing wait for that lookup, and those of
+  // the crossing before match the lookup still held, so at most three L1As
+  // wait at once.
+  if (CHECK == 1) begin : g_lemmas
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // timing unit
+        assert (u_tcd.running_q || (phase == '0 && !timing.xing_start && !l1a && !resync));
+        assert (!u_tcd.running_q || timing.xing_start == (phase == PHASE_W'(1)));
+        assert (!resync || timing.xing_start);
+        assert (!misplaced || throttle == THROTTLE_OUT_OF_SYNC);
+        // record read, decode and lookup
+        assert (!(u_tcd.running_q && phase == PHASE_W'(2)) || u_lbuf.read_armed_q);
+        assert (!(u_tcd.running_q && phase == PHASE_W'(3))
+              || (u_lbuf.decode_q && u_lbuf.decode_xing_q == xing));
+        assert (!(u_tcd.running_q && (phase == '0 || phase >= PHASE_W'(4))) || looked_up);
+        assert (!u_lbuf.decode_q || phase == PHASE_W'(3) || resync);
+        // pending L1As
+        assert (u_tcd.running_q || (pending_count == '0 && u_events.fifo_count_q == '0));
+        assert (pending_count <= PendingCountW'(PENDING_DEPTH - 1));
+        assert (u_events.pending_tail_q == PENDING_PTR_W'(pending_head
+                                                        + PENDING_PTR_W'(pending_count)));
+        if (!resync) begin
+          assert (!(phase >= PHASE_W'(1) && phase <= PHASE_W'(3))
+                || (32'(current_count) < 32'(phase) && 32'(older_count) <= 32'(4 - phase)));
+          for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
+            assert (!pending_held[entry] || pending_current[entry]
+                  || (u_events.pending_q[entry].xing == XING_W'(xing - 1'b1)
+                      && lookup_valid && lookup.xing == XING_W'(xing - 1'b1)));
+          end
+          // L1As of the crossing before come first
+          for (int position = 0; position + 1 < PENDING_DEPTH; position++) begin
+            assert (!(PendingCountW'(position + 1) < pending_count
+                    && pending_current[PENDING_PTR_W'(pending_head + PENDING_PTR_W'(position))])
+                  || pending_current[PENDING_PTR_W'(pending_head + PENDING_PTR_W'(position + 1))]);
+          end
+        end
+        for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
+          assert (!pending_held[entry]
+                || u_events.pending_q[entry].event_type == EVENT_NORMAL
+                || u_events.pending_q[entry].event_type == EVENT_EMPTY);
+        end
+        // L1A FIFO
         assert (u_events.next_event_q == next_q);
         assert (u_events.lost_q == lost_state);
         assert (entries <= FifoCountW'(L1A_FIFO_DEPTH));
         assert (u_events.write_ptr_q == write_index);
-        assert (u_events.pending_count_q <= 3'(PENDING_DEPTH));
-        assert (32'(u_events.pending_count_q) <= 32'(u_events.fifo_count_q));
-        assert (u_events.pending_count_q == 3'(L1A_FIFO_PTR_W'(u_events.write_ptr_q
-                                                              - u_events.commit_ptr_q)));
-        // the record of a crossing's L1A is committed by its fifth cycle
-        assert (running_q || (u_events.pending_count_q == '0 && u_events.fifo_count_q == '0));
-        assert (!(phase_q == '0 || phase_q >= PHASE_W'(5)) || u_events.pending_count_q == '0);
-        assert (u_events.pending_count_q <= 3'd1);
-        assert (!(phase_q == PHASE_W'(4) && u_events.pending_count_q != '0)
-                || u_events.pending_seen_q[u_events.pending_head_q]);
-        assert (u_events.pending_tail_q == PENDING_PTR_W'(u_events.pending_head_q
-                                                          + PENDING_PTR_W'(u_events.pending_count_q)));
+        assert (32'(pending_count) <= 32'(u_events.fifo_count_q));
+        assert (pending_count == PendingCountW'(L1A_FIFO_PTR_W'(u_events.write_ptr_q
+                                                             - u_events.commit_ptr_q)));
         assert (u_events.write_ptr_q == L1A_FIFO_PTR_W'(u_events.read_ptr_q
-                                                        + L1A_FIFO_PTR_W'(u_events.fifo_count_q)));
+                                                      + L1A_FIFO_PTR_W'(u_events.fifo_count_q)));
         assert (u_events.commit_ptr_q == L1A_FIFO_PTR_W'(u_events.read_ptr_q
-                + L1A_FIFO_PTR_W'(u_events.fifo_count_q - FifoCountW'(u_events.pending_count_q))));
+              + L1A_FIFO_PTR_W'(u_events.fifo_count_q - FifoCountW'(pending_count))));
         assert (!u_events.head_loaded_q || (read_addr_q == u_events.read_ptr_q
-                                            && u_events.fifo_count_q > FifoCountW'(u_events.pending_count_q)));
+                                          && u_events.fifo_count_q > FifoCountW'(pending_count)));
         for (int index = 0; index < L1A_FIFO_DEPTH; index++) begin
           assert (!(FifoCountW'(L1A_FIFO_PTR_W'(L1A_FIFO_PTR_W'(index) - u_events.read_ptr_q))
-                    < u_events.fifo_count_q - FifoCountW'(u_events.pending_count_q))
-                  || stored_type_q[index] == EVENT_NORMAL || stored_type_q[index] == EVENT_EMPTY);
+                  < u_events.fifo_count_q - FifoCountW'(pending_count))
+                || stored_type_q[index] == EVENT_NORMAL || stored_type_q[index] == EVENT_EMPTY);
         end
-        for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
-          assert (!(3'(PENDING_PTR_W'(PENDING_PTR_W'(entry) - u_events.pending_head_q))
-                    < u_events.pending_count_q)
-                  || u_events.pending_q[entry].event_type == EVENT_NORMAL
-                  || u_events.pending_q[entry].event_type == EVENT_EMPTY);
-        end
-        cover (l1a_q && lost && !lost_state_q);
       end
     end
   end

@@ -15,9 +15,12 @@ cover: depth 14
 smtbmc yices
 
 [script]
-order: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0
-cover: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0
-classes: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=1
+order: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0
+cover: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0
+classes: read_slang -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=1
+cutpoint gt_l1b_order_fv/w:u_lbuf.prim_rdata
+cutpoint gt_l1b_order_fv/w:u_lbuf.flag_rdata
+cutpoint gt_l1b_order_fv/w:u_lbuf.cand_rdata
 cutpoint gt_l1b_order_fv/w:u_events.fifo_rdata
 prep -top gt_l1b_order_fv
 
