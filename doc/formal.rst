@@ -25,14 +25,14 @@ Proofs
      - Depth
      - Assumptions
    * - ``l1b_order``
-     - The tracked L1A gives exactly one descriptor, in its place among the pending L1As, with its own event number (unless its run is marked renumbered) and the type that its class and any later resync give it. No descriptor is shown without a pending L1A.
-     - ``gt_l1b_events`` and ``gt_l1b_runs`` at full size, the L1A FIFO RAM replaced by a model of its event number and type fields
+     - The tracked L1A gives exactly one descriptor, in its place among the pending L1As, with its own event number (unless its run is marked renumbered) and the type that its class and any later resync give it. An L1A away from a crossing start, which only a misplaced strobe gives, is expected as an empty event unless it is lost or flushed. No descriptor is shown without a pending L1A.
+     - ``gt_tcd``, ``gt_l1b_lbuf``, ``gt_l1b_events`` and ``gt_l1b_runs`` at full size, the read data of the latency-buffer RAMs left free and the L1A FIFO RAM replaced by a model of its event number and type fields
      - bounded, 12 cycles
-     - Crossings of eight cycles, cut short only by a resync. L1A and ECR come at a crossing start, the record of a crossing is decoded in its fourth cycle, and the output handler pops only a shown descriptor.
+     - The output handler pops only a shown descriptor. The strobe and fast-command inputs of the timing unit are free, so L1A, resync and ECR come in any cycle that the timing unit gives them. The configuration, the trigger-path records, the slot ring's free report and slot, and the occupancies of the slot ring and the event builder are free as well.
    * - ``l1b_classes``
-     - An L1A is lost exactly when the L1A FIFO holds 64 entries or an earlier L1A since the resync was lost. Normal events, and only they, take a slot. The FIFO count equals the entries held.
+     - An L1A is lost exactly when the L1A FIFO holds 64 entries or an earlier L1A since the resync was lost. Normal events, and only they, take a slot, and an L1A away from a crossing start never does. The FIFO count equals the entries held.
      - as ``l1b_order``
-     - unbounded
+     - unbounded, k-induction over 3 steps with lemmas
      - as ``l1b_order``
    * - ``evb_queue``
      - The tracked entry of the decision and length queue leaves exactly once, after the entries ahead of it. The empty and full flags match the entries held.
@@ -99,7 +99,7 @@ The proof is by k-induction over 3 steps with lemmas, each proved with the prope
 What the proofs leave out
 -------------------------
 
-* ``l1b_order`` is bounded. Twelve cycles reach resyncs in any cycle, event-counter resets, flushed runs and several pending L1As, but neither a full L1A FIFO nor a full run queue, so lost events and run merges are covered only by ``l1b_classes`` and by simulation. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
+* ``l1b_order`` is bounded. Twelve cycles reach resyncs in any cycle, event-counter resets, flushed runs, misplaced L1As and up to three L1As waiting for their record, but neither a full L1A FIFO nor a full run queue. The first L1A reaches the latency buffer in cycle 2, so a full run queue needs at least 18 cycles and a full L1A FIFO at least 66. Lost events and run merges are therefore covered only by ``l1b_classes`` and by simulation. A deeper bound takes more than the 3 minutes allowed for one proof, and an unbounded proof with lemmas on the run queue did not finish within that time. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
 * ``evb_queue`` runs at 8 entries. The RTL uses 64, and the queue is generic in its depth.
 * The slot proofs are joined by their assumptions: ``l1b_slots`` gives the ring order that ``rin_slots`` assumes, and ``evb_slots`` gives the release after every close that both assume. The block builders and the derandomizer reads are not part of them.
 * ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
