@@ -370,6 +370,8 @@ module gt_l1b_order_fv
       cover (tracked_pop && tracked_type == EVENT_EMPTY && ecr_apply);
       cover (tracked_pop && tracked_type == EVENT_EMPTY && tracked_misplaced_q);
       cover (misplaced && !loses && u_events.pending_count_q == PendingCountW'(3));
+      cover (runs_full);
+      cover (runs_merge);
     end
   end
 

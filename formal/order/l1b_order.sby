@@ -9,7 +9,7 @@ order: depth 12
 classes: mode prove
 classes: depth 3
 cover: mode cover
-cover: depth 14
+cover: depth 20
 
 [engines]
 smtbmc yices
