@@ -99,7 +99,7 @@ The proof is by k-induction over 3 steps with lemmas, each proved with the prope
 What the proofs leave out
 -------------------------
 
-* ``l1b_order`` is bounded. Twelve cycles reach resyncs in any cycle, event-counter resets, flushed runs, misplaced L1As and up to three L1As waiting for their record, but neither a full L1A FIFO nor a full run queue. The first L1A reaches the latency buffer in cycle 2, so a full run queue needs at least 18 cycles and a full L1A FIFO at least 66. Lost events and run merges are therefore covered only by ``l1b_classes`` and by simulation. A deeper bound takes more than the 3 minutes allowed for one proof, and an unbounded proof with lemmas on the run queue did not finish within that time. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
+* ``l1b_order`` is bounded. Twelve cycles reach resyncs in any cycle, event-counter resets, flushed runs, misplaced L1As and up to three L1As waiting for their record, but neither a full L1A FIFO nor a full run queue. The cover run reaches a full run queue and a run merge in cycle 19, and a full L1A FIFO needs at least 66 cycles because the first L1A reaches the latency buffer in cycle 2. Lost events and run merges are therefore covered only by ``l1b_classes`` and by simulation. A deeper bound takes more than the 3 minutes allowed for one proof, and an unbounded proof with lemmas on the run queue did not finish within that time. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
 * ``evb_queue`` runs at 8 entries. The RTL uses 64, and the queue is generic in its depth.
 * The slot proofs are joined by their assumptions: ``l1b_slots`` gives the ring order that ``rin_slots`` assumes, and ``evb_slots`` gives the release after every close that both assume. The block builders and the derandomizer reads are not part of them.
 * ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
