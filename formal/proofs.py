@@ -8,6 +8,9 @@ PROOFS = [
     dict(name="evb_slots_cover", sby="progress/evb_slots.sby", task="cover"),
     dict(name="evb_slots", sby="progress/evb_slots.sby", task="prove"),
     dict(name="evb_out_cover", sby="progress/evb_out.sby", task="cover"),
+    # seeds and candidate compaction of the cluster finder
+    dict(name="clu_cand", sby="clu/clu_cand.sby", task="prove"),
+    dict(name="clu_cand_cover", sby="clu/clu_cand.sby", task="cover"),
     # every L1A gives exactly one descriptor, in order
     dict(name="l1b_order", sby="order/l1b_order.sby", task="order"),
     dict(name="l1b_classes", sby="order/l1b_order.sby", task="classes"),
