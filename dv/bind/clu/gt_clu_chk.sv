@@ -19,7 +19,10 @@ module gt_clu_chk
     input logic           [    SHIFT_W-1:0] shift_q,
     input logic           [ISO_SCALE_W-1:0] iso_scale_q,
     input logic                             fine_grain_join,
-    input gt_xing_tag_t                     fine_grain_join_tag
+    input gt_xing_tag_t                     fine_grain_join_tag,
+    input logic           [ NUM_TOWERS-1:0] seed_flags,
+    input gt_clu_word_t   [ NUM_TOWERS-1:0] tower_word,
+    input logic           [ NUM_TOWERS-1:0] fine_grain_held
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -65,6 +68,17 @@ module gt_clu_chk
       count_ref += CAND_COUNT_W'(seed_ref[t]);
     end
   end
+
+  function automatic bit seeds_touch(logic [NUM_TOWERS-1:0] seeds);
+    for (int a = 0; a < int'(NUM_TOWERS); a++) begin
+      for (int b = 0; b < a; b++) begin
+        if (seeds[a] && seeds[b] && neighbours(a, b)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   valid_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
@@ -191,6 +205,47 @@ module gt_clu_chk
   ))
   else $error("candidate count differs from the seeds of the rule");
 
+  // seed rule on the flagged seeds, which never touch
+  seed_rule_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tpg_clu_et_valid |-> ##2 seed_flags == $past(
+      seed_ref, 2
+  ))
+  else $error("flagged seeds %h differ from the rule", $sampled(seed_flags));
+
+  logic seeds_fit;
+  assign seeds_fit = !seeds_touch(seed_flags) && $countones(seed_flags) <= MAX_CANDIDATES;
+
+  seeds_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tpg_clu_et_valid |-> ##2 seeds_fit)
+  else $error("flagged seeds %h touch or need more than eight positions", $sampled(seed_flags));
+
+  // A listed candidate carries the word that stage 5 formed for its tower
+  // and the fine-grain bit held for the last stage. The copies are taken
+  // every cycle, two and one cycles before the output.
+  gt_clu_word_t [NUM_TOWERS-1:0] word_d1_q;
+  gt_clu_word_t [NUM_TOWERS-1:0] word_d2_q;
+  logic [NUM_TOWERS-1:0] fine_grain_d1_q;
+
+  always_ff @(posedge clk) begin
+    word_d1_q       <= tower_word;
+    word_d2_q       <= word_d1_q;
+    fine_grain_d1_q <= fine_grain_held;
+  end
+
+  for (genvar k = 0; k < MAX_CANDIDATES; k++) begin : g_word
+    word_carried_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clu_cand_valid && CAND_COUNT_W'(k) < clu_cand.count |->
+        clu_cand.cand[k].isolated == word_d2_q[clu_cand.cand[k].tower].isolated &&
+        clu_cand.cand[k].error == word_d2_q[clu_cand.cand[k].tower].error &&
+        clu_cand.cand[k].energy == word_d2_q[clu_cand.cand[k].tower].energy &&
+        clu_cand.cand[k].fine_grain == fine_grain_d1_q[clu_cand.cand[k].tower])
+    else
+      $error(
+          "position %0d does not carry the word of tower %0d", k, $sampled(clu_cand.cand[k].tower)
+      );
+  end
+
   // stage copies change only on the crossing that carries the BC0 tag
   seed_swap_a :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && $changed(
@@ -238,5 +293,8 @@ bind gt_clu gt_clu_chk u_gt_clu_chk (
     .shift_q            (shift_q),
     .iso_scale_q        (iso_scale_q),
     .fine_grain_join    (valid_s6_q),
-    .fine_grain_join_tag(tag_s6_q)
+    .fine_grain_join_tag(tag_s6_q),
+    .seed_flags         (seed_s2),
+    .tower_word         (word_s5_q),
+    .fine_grain_held    (fine_grain_q)
 );
