@@ -84,8 +84,13 @@ Proofs
      - ``gt_tcd``
      - unbounded
      - as ``throttle_hold``
+   * - ``clu_cand``
+     - The flagged seeds are the towers that the seed rule gives, and no two of them touch, so eight positions suffice. Each seed is listed exactly once, at the position equal to the number of seeds before it, with the word formed for its tower and its fine-grain bit. No other tower is listed, the count equals the number of seeds and the unused positions are zero.
+     - ``gt_clu`` at full size, with 16-bit energies
+     - unbounded
+     - None. Every input is free, including the settings, the crossing tags, the valid bits and the primitives.
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound) and ``gt_tcd_chk``. ``l1b_m31`` compares a mutant with the product and has no counterpart in simulation.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound), ``gt_tcd_chk`` and ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers). ``l1b_m31`` compares a mutant with the product and has no counterpart in simulation.
 
 Flags before the broadcast
 --------------------------
@@ -95,6 +100,13 @@ The broadcast of a slot waits for phase 3 or later of a crossing after its L1A, 
 The proof is by k-induction over 3 steps with lemmas, each proved with the property: the phase and crossing-start relations of the timing broadcast, an L1A away from a crossing start only with OUT_OF_SYNC, the read, decode and lookup of the record in phases 2, 3 and 4, at most one pending L1A outside OUT_OF_SYNC and only in phases 2 to 5, and, for every held slot without flags, the crossing of the slot equal to the current one, a phase from 2 to 5 and the slot's own normal L1A at the head of the pending L1As.
 
 ``l1b_m31`` keeps the product whole and places the mutated ring beside the product's, fed with the same inputs. The mutated module is written by ``formal/slots/mutant_copy.py`` from its row of the mutant table onto a copy in the run folder, as the mutant run applies it, with the module renamed. Since the mutated ring gives the product's outputs in every cycle from the same inputs, a latency buffer built around it sees the same inputs in every cycle as the product, so the two behave alike. The proof uses the lemmas of ``l1b_flags`` and adds the state of the two rings as its own lemmas.
+
+Cluster finder candidates
+-------------------------
+
+``clu_cand`` follows every crossing through the seven stages of ``gt_clu``. The harness keeps its own copy of the seed threshold, reset to the ``CLU_SEED`` reset value and loaded by the BC0-tagged crossing, applies the seed rule of the specification to the energies as they arrive, and carries the seed vector of the crossing beside the pipeline. Since the unit is a pipeline of fixed latency without feedback other than the setting copies, the reference of each stage depends only on the crossing in that stage, and k-induction over 2 steps closes with one lemma per stage: the seed rule on the stage 1 energies, the seeds of stages 2 and 3, the row counts of stage 3, the select bits and count of stages 4 and 5, the tower field of every stage 5 word, and the words, use bits and count of stage 6. The valid bits, the threshold copy and a count of at most eight in every stage are lemmas too.
+
+The positions are referenced as one-hot ranks taken from at-least counts along the towers, not as binary prefix sums. The same proof with binary prefix sums also closed, but took about two minutes. No energy is narrowed.
 
 What the proofs leave out
 -------------------------
@@ -106,6 +118,7 @@ What the proofs leave out
 * ``evb_out`` limits blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
 * ``l1b_flags`` and ``l1b_m31`` reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
+* ``clu_cand`` checks that a listed candidate carries the word that stage 5 formed for its tower and the fine-grain bit held for the last stage, not how the energy, core, isolation and error bits are formed, nor that the fine-grain bits belong to the same crossing. The trigger tests and the checker cover those.
 
 Results
 -------
@@ -113,5 +126,7 @@ Results
 All proofs pass and every cover run reaches its cases. The whole run took 3 to 5 minutes of wall time with two proofs at a time, on an 8-core machine that other jobs kept at a load average of 15 to 20. The longest were ``evb_out`` and the cover run of ``evb_slots``, each about 2 minutes.
 
 ``l1b_flags``, its cover run and ``l1b_m31`` were added later and run on their own with ``make formal ONLY=l1b_flags,l1b_flags_cover,l1b_m31``, two at a time. The proof took 12 to 17 s, the cover run 64 to 73 s with its four cases reached in 4 to 22 steps, and ``l1b_m31`` 23 to 27 s. The whole ``make formal`` has not been timed with them. On copies of the RTL, a latency buffer that never commits flags makes the property of ``l1b_flags`` fail in a bounded check of 16 steps without the lemmas, and a mutant whose flags-ready bit is never set makes the induction of ``l1b_m31`` fail.
+
+``clu_cand`` and its cover run were added later and run on their own with ``make formal ONLY=clu_cand,clu_cand_cover``, two at a time. The proof took 66 s and the cover run 34 s, which reached its four cases (eight candidates, a seed with an equal neighbour after it, tower 31 listed last, and consecutive crossings under a threshold loaded at BC0) in 9 steps. On copies of the RTL, a bounded check of 10 steps fails for a local maximum that lets the later of two equal neighbours win, for a position one too high for tower 31, and for a fine-grain bit that is not cleared in unused positions.
 
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.
