@@ -246,6 +246,45 @@ module gt_clu_chk
       );
   end
 
+  // error and saturation over the in-tile 3 x 3 of each listed seed
+  logic [NUM_TOWERS-1:0] block_error_ref;
+  logic [NUM_TOWERS-1:0] block_saturated_ref;
+  logic [Latency-1:0][NUM_TOWERS-1:0] block_error_q;
+  logic [Latency-1:0][NUM_TOWERS-1:0] block_saturated_q;
+
+  always_comb begin
+    for (int t = 0; t < int'(NUM_TOWERS); t++) begin
+      block_error_ref[t] = 1'b0;
+      block_saturated_ref[t] = 1'b0;
+      for (int other = 0; other < int'(NUM_TOWERS); other++) begin
+        if (neighbours(t, other)) begin
+          block_error_ref[t] |= tpg_clu_et.tower_error[other];
+          block_saturated_ref[t] |= tpg_clu_et.et[other] == '1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    block_error_q     <= {block_error_q[Latency-2:0], block_error_ref};
+    block_saturated_q <= {block_saturated_q[Latency-2:0], block_saturated_ref};
+  end
+
+  for (genvar k = 0; k < MAX_CANDIDATES; k++) begin : g_block
+    block_error_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clu_cand_valid && CAND_COUNT_W'(k) < clu_cand.count |->
+        clu_cand.cand[k].error == block_error_q[Latency-1][clu_cand.cand[k].tower])
+    else $error("position %0d error bit is not that of its 3 x 3", k);
+
+    block_saturated_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clu_cand_valid && CAND_COUNT_W'(k) < clu_cand.count &&
+        block_saturated_q[Latency-1][clu_cand.cand[k].tower] |->
+        clu_cand.cand[k].energy == '1)
+    else $error("position %0d has a saturated tower in its 3 x 3 below full scale", k);
+  end
+
   // stage copies change only on the crossing that carries the BC0 tag
   seed_swap_a :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && $changed(
