@@ -143,7 +143,7 @@ Port delays of the unit tops
 
 In the block, most inputs of a unit are driven by registers of other units, and these see the clock only after the block's own tree. A unit top under the block's port delays gets such an input 50 ps after the ideal clock edge, while its own registers see the clock after the unit's tree, so every path from the input needs hold buffers for nearly the whole tree latency. In ``gt_l1b`` and ``gt_evb`` the trees are long enough that hold repair reached its buffer limit with paths still short.
 
-For ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` the SDC adds a stated launching latency to the minimum delay of every input that another unit drives in ``gt_top``, so the input changes no earlier than that latency plus 50 ps after the edge. A register that launches into the unit sits on the same tree in the block, so the figure must be no later than the earliest register clock, of a flop or of a macro, in the unit's own layout. The chip ports (``m_axis_tready`` of ``gt_evb``) and ``rst_n`` keep 50 ps, no maximum delay changes, and ``gt_top`` and the other eight units get exactly the constraints they had before. No output of the driving units reaches these inputs from a chip port through logic alone, which was checked on the RTL of ``gt_csr``, ``gt_rin``, ``gt_srp`` and ``gt_evb``, so every such input is launched by a register. The 50 ps that follow the launching clock are still the block's figure for the neighbour's clock-to-output time, and the sending unit's outputs are not checked against it.
+For ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` the SDC adds a stated launching latency to the minimum delay of every input that another unit drives in ``gt_top``, so the input changes no earlier than that latency plus 50 ps after the edge. A register that launches into the unit sits on the same tree in the block, so the figure must be no later than the earliest register clock, of a flop or of a macro, in the unit's own layout. The chip ports (``m_axis_tready`` of ``gt_evb``) and ``rst_n`` keep 50 ps, no maximum delay changes, and ``gt_top`` and the other eight units get exactly the constraints they had before. No output of the driving units reaches these inputs from a chip port through logic alone, which was checked on the RTL of ``gt_csr``, ``gt_rin``, ``gt_srp`` and ``gt_evb``, so every such input is launched by a register, in a few cases a register of another unit through logic of the sending unit. The 50 ps that follow the launching clock stand for the sending unit's clock-to-output time. ``make pnr`` checks the whole figure against the sending units' own layouts (see the end of this section).
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +175,222 @@ The earliest register clocks are those of the run in the results table. In both 
 SDC port delays have no corner. The router times separate constraints per corner only as separate modes, each read with ``read_sdc -mode`` and tied to a corner by ``define_scene -mode``, while the flow defines its corners with ``define_corners`` in one mode and passes one SDC from step to step. In a trial in the router, ``read_sdc -mode`` on a new mode replaced the flow's mode and dropped its constraints, and a second ``define_scene BC`` added a scene beside the flow's own. One figure therefore serves both corners, and BC, where the tree is faster, bounds it. The figure is written as part of the minimum input delay, so the worst hold path from an input shows 110 ps of input delay in ``gt_l1b`` and 160 ps in ``gt_evb``, at both corners.
 
 The clock tree step looks at the data paths, so the tree changes with the constraints even on the same netlist and placement. The earliest register clock of ``gt_evb`` at BC was 173 ps with the block's port delays and 129 ps with 140 ps stated, and that of ``gt_l1b`` was 84 ps and 76 ps with 80 ps stated. Each figure is therefore set below every earliest clock measured, and ``pnr/check.py`` compares it with the layout of each run. The flow gives the same layout for the same inputs. ``gt_l1b`` and ``gt_evb`` came out of the full run exactly as in their last trials, and ``gt_l1b`` had been laid out twice alike before.
+
+After ``pnr/check.py``, ``make pnr`` runs ``pnr/ports.py``, which checks the launching latency from the sending side. For each input that has it, the script finds the driving unit output in ``gt_top`` and times that output in the sending unit's own routed layout with ``pnr/ports.tcl``, from the final netlist, the extracted parasitics and the propagated clock, as the sign-off report does. The earliest arrival at BC, counted from the ideal clock edge, must be no earlier than the minimum input delay of the receiving layout (the launching latency plus 50 ps, which is 200 ps into ``gt_l1b``, 160 ps into ``gt_evb`` and 230 ps into ``gt_tpg``). The latest arrival at WC must be no later than its maximum input delay of 781.2 ps. Where the output is also reached from an input of its own unit, the delay through the unit is added to the arrival of the output that drives that input, timed in its own layout, and the sum is compared in the same way. Any bit of the driving output is paired with any bit of the path through, which can only widen the range. A path through two units, a sending unit that was not laid out in the same run and a missing report all fail the check. A unit layout leaves its outputs unloaded and its inputs without a transition time, and the wires between units are not counted. ``gt_rin`` is laid out once, with ``LINK_INDEX`` 0, for all 32 instances.
+
+The check was added while a full ``make pnr`` run of all twelve units on commit 1068b77 was under way, so it was run on that run's layouts after the run had ended, with the command that ``make pnr`` now uses. Every unit passed ``pnr/check.py`` in that run. The check fails for 21 of the 28 connections, 18 of them on the early side and 4 on the late side (``rin_evb_meta`` on both). Margins are negative where the check fails. Where a path through the sending unit sets an arrival, the last column names the output that starts it and the corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 9 9 9 9 18
+
+   * - Sending output
+     - Receiving input
+     - Earliest, BC (ps)
+     - Margin (ps)
+     - Latest, WC (ps)
+     - Margin (ps)
+     - Path through
+   * - ``gt_clu.clu_cand``
+     - ``gt_l1b.clu_l1b_cand``
+     - 136.5
+     - -63.5
+     - 308.5
+     - 472.7
+     -
+   * - ``gt_clu.clu_cand_valid``
+     - ``gt_l1b.clu_l1b_valid``
+     - 144.0
+     - -56.0
+     - 290.8
+     - 490.4
+     -
+   * - ``gt_csr.csr_inject``
+     - ``gt_l1b.csr_inject``
+     - 242.2
+     - 42.2
+     - 637.8
+     - 143.4
+     -
+   * - ``gt_csr.csr_readout_cfg``
+     - ``gt_l1b.csr_readout_cfg``
+     - 232.0
+     - 32.0
+     - 753.8
+     - 27.4
+     -
+   * - ``gt_evb.evb_l1b_desc_pop``
+     - ``gt_l1b.evb_l1b_desc_pop``
+     - 308.2
+     - 108.2
+     - 613.5
+     - 167.7
+     -
+   * - ``gt_evb.evb_release``
+     - ``gt_l1b.evb_l1b_release``
+     - 290.3
+     - 90.3
+     - 718.1
+     - 63.1
+     - ``gt_tcd.tcd_timing`` at BC and WC
+   * - ``gt_srp.srp_l1b_flags``
+     - ``gt_l1b.srp_l1b_flags``
+     - 132.4
+     - -67.6
+     - 333.6
+     - 447.6
+     -
+   * - ``gt_srp.srp_l1b_valid``
+     - ``gt_l1b.srp_l1b_valid``
+     - 139.4
+     - -60.6
+     - 285.3
+     - 495.9
+     -
+   * - ``gt_tcd.tcd_throttle``
+     - ``gt_l1b.tcd_throttle``
+     - 90.8
+     - -109.2
+     - 212.5
+     - 568.7
+     -
+   * - ``gt_tcd.tcd_timing``
+     - ``gt_l1b.tcd_timing``
+     - 90.6
+     - -109.4
+     - 288.2
+     - 493.0
+     -
+   * - ``gt_tet.tet_sums``
+     - ``gt_l1b.tet_l1b_sums``
+     - 99.4
+     - -100.6
+     - 238.5
+     - 542.7
+     -
+   * - ``gt_tet.tet_sums_valid``
+     - ``gt_l1b.tet_l1b_valid``
+     - 103.2
+     - -96.8
+     - 222.2
+     - 559.0
+     -
+   * - ``gt_tpg.tpg_prim``
+     - ``gt_l1b.tpg_l1b_prim``
+     - 288.2
+     - 88.2
+     - 668.2
+     - 113.0
+     -
+   * - ``gt_tpg.tpg_prim_valid``
+     - ``gt_l1b.tpg_l1b_valid``
+     - 296.7
+     - 96.7
+     - 551.6
+     - 229.6
+     -
+   * - ``gt_csr.csr_readout_cfg``
+     - ``gt_evb.csr_readout_cfg``
+     - 232.0
+     - 72.0
+     - 753.8
+     - 27.4
+     -
+   * - ``gt_l1b.l1b_evb_desc``
+     - ``gt_evb.l1b_evb_desc``
+     - 323.1
+     - 163.1
+     - 1176.5
+     - -395.3
+     - ``gt_tcd.tcd_timing`` at BC
+   * - ``gt_l1b.l1b_evb_desc_valid``
+     - ``gt_evb.l1b_evb_desc_valid``
+     - 363.8
+     - 203.8
+     - 1125.2
+     - -344.0
+     - ``gt_tcd.tcd_timing`` at BC
+   * - ``gt_rin.rin_evb_close``
+     - ``gt_evb.rin_evb_close``
+     - 134.6
+     - -25.4
+     - 310.1
+     - 471.1
+     -
+   * - ``gt_rin.rin_evb_close_valid``
+     - ``gt_evb.rin_evb_close_valid``
+     - 123.5
+     - -36.5
+     - 366.8
+     - 414.4
+     - ``gt_tcd.tcd_timing`` at BC and WC
+   * - ``gt_rin.rin_evb_meta``
+     - ``gt_evb.rin_evb_meta``
+     - 145.4
+     - -14.6
+     - 1019.2
+     - -238.0
+     - ``gt_evb.evb_rin_meta_slot`` at WC
+   * - ``gt_rin.rin_evb_rd_data``
+     - ``gt_evb.rin_evb_rd_data``
+     - 128.8
+     - -31.2
+     - 290.9
+     - 490.3
+     -
+   * - ``gt_rin.rin_evb_rd_double``
+     - ``gt_evb.rin_evb_rd_double``
+     - 138.5
+     - -21.5
+     - 298.1
+     - 483.1
+     -
+   * - ``gt_rin.rin_evb_rd_gnt``
+     - ``gt_evb.rin_evb_rd_gnt``
+     - 240.3
+     - 80.3
+     - 971.5
+     - -190.3
+     - ``gt_evb.evb_rin_rd_req`` at WC
+   * - ``gt_rin.rin_evb_rd_valid``
+     - ``gt_evb.rin_evb_rd_valid``
+     - 132.7
+     - -27.3
+     - 281.7
+     - 499.5
+     -
+   * - ``gt_tcd.tcd_timing``
+     - ``gt_evb.tcd_timing``
+     - 90.6
+     - -69.4
+     - 288.2
+     - 493.0
+     -
+   * - ``gt_bxa.bxa_tpg_aligned``
+     - ``gt_tpg.bxa_tpg_aligned``
+     - 213.5
+     - -16.5
+     - 556.3
+     - 224.9
+     -
+   * - ``gt_bxa.bxa_tpg_valid``
+     - ``gt_tpg.bxa_tpg_valid``
+     - 222.1
+     - -7.9
+     - 425.5
+     - 355.7
+     -
+   * - ``gt_csr.csr_tpg_cfg``
+     - ``gt_tpg.csr_tpg_cfg``
+     - 228.4
+     - -1.6
+     - 745.1
+     - 36.1
+     -
+
+Every early miss is launched by a register of a unit whose own clock tree is shorter than that of the receiving unit. At BC the launching registers see the clock at 34 ps in ``gt_tcd``, 46 ps in ``gt_tet``, 74 to 76 ps in ``gt_rin``, 78 to 80 ps in ``gt_srp``, 82 to 87 ps in ``gt_clu``, 159 to 164 ps in ``gt_bxa`` and 166 ps in ``gt_csr``. The launching latency was bounded by the receiving unit's tree alone, and in layouts made unit by unit the sending unit has a tree of its own. A lower launching latency would move the hold buffers back into the receiving unit, whose repair in ``gt_l1b`` already reached its buffer limit at 60 ps. The misses can instead be closed in the sending units, with a minimum output delay of minus the launching latency minus 30 ps on the outputs concerned, given the 20 ps hold uncertainty (-180 ps into ``gt_l1b``, -140 ps into ``gt_evb`` and -210 ps into ``gt_tpg``). The sending unit's own hold repair then holds each output until the receiving SDC expects it to change. ``gt_tcd.tcd_timing`` reaches ``gt_l1b`` as well as ``gt_evb``, directly and through ``gt_rin``, so it would take the larger figure of -180 ps. A layout of the whole block with one clock tree would replace both figures.
+
+The late misses come from logic after the launching register. ``l1b_evb_desc`` and ``l1b_evb_desc_valid`` leave ``gt_l1b`` through logic after a register that sees the clock at 541 ps at WC. ``rin_evb_meta`` and ``rin_evb_rd_gnt`` are combinational in ``gt_rin`` from ``evb_rin_meta_slot`` and ``evb_rin_rd_req``, so these paths leave ``gt_evb``, cross ``gt_rin`` and return within one cycle. Each unit meets its own port budget of 30 percent of the period, but the budgets do not add up along a path that crosses a unit. Every path of the ``gt_evb`` layout has at least 546.5 ps of setup slack at WC, more than the largest late miss (395.3 ps), so a maximum input delay equal to the measured arrival on these four inputs would still be met by the present layout. A register on these outputs would also close them, but it would add a cycle to the descriptor hand-off and to the derandomizer read, which the event builder would then have to expect.
 
 Results
 -------
