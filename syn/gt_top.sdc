@@ -2,7 +2,8 @@
 set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set hold_uncertainty 20
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # every port but the clock is synchronous to clk, and the neighbours launch and capture on
 # the same clock, so a port gets 30 percent of the period outside the block at most and 50 ps
@@ -54,6 +55,60 @@ switch -- [current_design] {
 }
 if {[llength $unit_inputs] > 0} {
   set_input_delay -min [expr {$launch_latency + $io_min}] -clock clk [get_ports $unit_inputs]
+}
+
+# In gt_evb, the descriptor comes from logic after a late register of gt_l1b, and the meta
+# word and read grant of gt_rin answer requests of gt_evb in the same cycle. Their maximum
+# delay is the latest arrival measured at WC in the sending layouts with margin, and every
+# path from them still has the slack that the layout reports.
+if {[current_design] eq "gt_evb"} {
+  set_input_delay -max [expr {0.48 * $clock_period}] -clock clk \
+    [get_ports {l1b_evb_desc l1b_evb_desc_valid rin_evb_meta rin_evb_rd_gnt}]
+}
+
+# The outputs that drive the inputs above must change no earlier than the receiver assumes,
+# because the sending unit's own clock tree is shorter than the stated latency. A negative
+# minimum output delay makes the sender's hold repair delay them. The hold uncertainty is
+# already added to the check, so it is taken off the figure.
+switch -- [current_design] {
+  gt_tcd {
+    set receiver_latency 150
+    set held_outputs {tcd_timing tcd_throttle}
+  }
+  gt_tet {
+    set receiver_latency 150
+    set held_outputs {tet_sums tet_sums_valid}
+  }
+  gt_srp {
+    set receiver_latency 150
+    set held_outputs {srp_l1b_flags srp_l1b_valid}
+  }
+  gt_clu {
+    set receiver_latency 150
+    set held_outputs {clu_cand clu_cand_valid}
+  }
+  gt_csr {
+    set receiver_latency 180
+    set held_outputs {csr_tpg_cfg csr_readout_cfg csr_inject}
+  }
+  gt_rin {
+    set receiver_latency 110
+    set held_outputs {
+      rin_evb_close rin_evb_close_valid rin_evb_meta rin_evb_rd_gnt rin_evb_rd_valid
+      rin_evb_rd_data rin_evb_rd_double
+    }
+  }
+  gt_bxa {
+    set receiver_latency 180
+    set held_outputs {bxa_tpg_aligned bxa_tpg_valid}
+  }
+  default {
+    set held_outputs {}
+  }
+}
+if {[llength $held_outputs] > 0} {
+  set_output_delay -min [expr {$hold_uncertainty - $receiver_latency - $io_min}] -clock clk \
+    [get_ports $held_outputs]
 }
 
 # rst_n is asynchronous and enters only the reset synchronizer, whose output flop is timed
