@@ -227,10 +227,12 @@ class ReadoutModel:
             if kind == "reset":
                 self._reset(*payload)
             elif kind == "crossing":
+                # a resync may cut the previous crossing short, and its L1As come before the resync
+                while later:
+                    self._classify(heapq.heappop(later)[3])
                 for readout in self.links:
                     readout.expire(cycle)
-                event = self._crossing(payload)
-                if event is not None:
+                for event in self._crossing(payload):
                     sequence += 1
                     heapq.heappush(later, (cycle + CYCLES_PER_XING, 0.5, sequence, event))
             elif kind == "select":
@@ -289,23 +291,26 @@ class ReadoutModel:
             self.next_number = 0
             self.queue.counter_reset()
         if not commands & L1A:
-            return None
-        event = Event(
-            ordinal=self.ordinal,
-            number=self.next_number,
-            kind=NORMAL,
-            cycle=crossing.start,
-            crossing=crossing,
-            epoch=self.epoch,
-        )
-        event.index_in_epoch = self.epoch_events
-        self.epoch_events += 1
-        self.ordinal += 1
-        self.next_number = (self.next_number + 1) & EVENT_MASK
-        self.events.append(event)
-        self.since_resync.append(event)
-        self._place(event)
-        return event
+            return []
+        events = []
+        for _ in range(1 + crossing.extra_l1as):
+            event = Event(
+                ordinal=self.ordinal,
+                number=self.next_number,
+                kind=NORMAL,
+                cycle=crossing.start,
+                crossing=crossing,
+                epoch=self.epoch,
+            )
+            event.index_in_epoch = self.epoch_events
+            self.epoch_events += 1
+            self.ordinal += 1
+            self.next_number = (self.next_number + 1) & EVENT_MASK
+            self.events.append(event)
+            self.since_resync.append(event)
+            self._place(event)
+            events.append(event)
+        return events
 
     # run queue
 

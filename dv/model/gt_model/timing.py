@@ -15,6 +15,8 @@ class Crossing:
     bunch: int
     orbit: int
     commands: int
+    # L1As of misplaced strobes in a crossing that already has one, each an event of its own
+    extra_l1as: int = 0
 
 
 class Timing:
@@ -81,5 +83,7 @@ class Timing:
             return self._begin(cycle, commands, orbit_length)
         if strobe:
             self._raise(cycle, STROBE_PHASE)
+            if commands & self.crossing.commands & L1A:
+                self.crossing.extra_l1as += 1
             self.crossing.commands |= commands
         return None
