@@ -204,7 +204,7 @@ Every crossing reads all three columns at the same row in phase 2. A write that 
 
 The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count with the upper six bits of the crossing tag in word 2. The candidates of a crossing are written about ``8 D - 2`` cycles before its flags. The smallest legal latency waits for the flag part and therefore also finds the candidate part, and the checker asserts that a read which finds the flag part of a crossing in its row also finds the candidate part there.
 
-Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale.
+Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
 
 An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
 

@@ -205,12 +205,15 @@ module gt_l1b_flags_fv
         assert (phase != PHASE_W'(2) || u_l1b.u_lbuf.read_armed_q);
         assert (phase != PHASE_W'(3) || u_l1b.u_lbuf.decode_q);
         assert (phase != PHASE_W'(4) || u_l1b.u_lbuf.lbuf_events_lookup_new);
+        assert (phase != PHASE_W'(3) || u_l1b.u_lbuf.decode_xing_q == timing.xing);
+        assert (phase != PHASE_W'(4) || u_l1b.u_lbuf.lbuf_events_lookup.xing == timing.xing);
         // pending L1As
         assert (pending_count <= PendingCountW'(PENDING_DEPTH));
         assert (u_l1b.u_events.pending_tail_q == PENDING_PTR_W'(pending_head
                                                                 + PENDING_PTR_W'(pending_count)));
         assert (out_of_sync || timing.resync || pending_count == '0
                 || (pending_count == PendingCountW'(1) && committing
+                    && u_l1b.u_events.pending_q[pending_head].xing == timing.xing
                     && (phase != PHASE_W'(5) || u_l1b.u_events.pending_seen_q[pending_head])));
         // slot ring
         assert (u_l1b.u_slots.open_count_q <= (SLOT_W + 1)'(NUM_SLOTS));
@@ -220,6 +223,7 @@ module gt_l1b_flags_fv
                   (u_l1b.u_slots.table_q[slot].xing == timing.xing && committing && pending_count !=
                    '0 && u_l1b.u_events.pending_q[pending_head].event_type == EVENT_NORMAL &&
                    u_l1b.u_events.pending_q[pending_head].slot == SLOT_W'(slot) &&
+                   u_l1b.u_events.pending_q[pending_head].xing == timing.xing &&
                    (phase != PHASE_W'(5) || u_l1b.u_events.pending_seen_q[pending_head])));
         end
       end

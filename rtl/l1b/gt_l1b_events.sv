@@ -84,6 +84,8 @@ module gt_l1b_events
   logic [PendingCountW-1:0] pending_count_q;
   gt_l1b_pending_t pending_head;
   logic pending_full;
+  logic [PENDING_DEPTH-1:0][XING_W-1:0] lookup_distance;
+  logic [PENDING_DEPTH-1:0] lookup_before;
   logic pending_match;
   logic pending_missed;
   logic commit;
@@ -182,6 +184,16 @@ module gt_l1b_events
     end
   end
 
+  // A resync can cut a crossing after its lookup has started, and that
+  // lookup then arrives after the L1A of the new crossing. A lookup of an
+  // earlier crossing is therefore not taken as this entry's missed record.
+  always_comb begin
+    for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
+      lookup_distance[entry] = lbuf_events_lookup.xing - pending_q[entry].xing;
+      lookup_before[entry]   = lookup_distance[entry][XING_W-1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_seen_q <= '0;
@@ -189,7 +201,7 @@ module gt_l1b_events
       for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
         if (l1a_accept && (pending_push_index == PENDING_PTR_W'(entry))) begin
           pending_seen_q[entry] <= 1'b0;
-        end else if (lbuf_events_lookup_new) begin
+        end else if (lbuf_events_lookup_new && !lookup_before[entry]) begin
           pending_seen_q[entry] <= 1'b1;
         end
       end

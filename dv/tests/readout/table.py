@@ -28,8 +28,7 @@ TESTS += [
 ]
 TESTS += [
     top("readout_resync", "test_resync"),
-    top("readout_resync_misplaced", "test_resync_misplaced",
-        known_issue="a resync at phase 2 gives event 0 every latency-buffer part stale instead of its own record"),
+    top("readout_resync_misplaced", "test_resync_misplaced"),
     top("readout_l1b", "test_l1b"),
     top("readout_l1b_two_state", "test_l1b", seeds=[2], two_state="gt_top"),
     top("readout_candidates", "test_candidates", seeds=[1, 2]),
