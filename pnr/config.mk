@@ -55,8 +55,16 @@ ifeq ($(PNR_TOP),gt_tpg)
   export PLACE_DENSITY = 0.50
 endif
 
+# The timing unit is small, and its held outputs need more hold buffers than the repair's
+# default share of 20 percent of the cells, so a second repair after the clock tree may add
+# as many buffers as there are cells.
+ifeq ($(PNR_TOP),gt_tcd)
+  export HOLD_BUFFER_PERCENT = 100
+endif
+
 # hooks
 PNR_SCRIPTS := $(dir $(lastword $(MAKEFILE_LIST)))
+export POST_CTS_TCL = $(PNR_SCRIPTS)hold_buffers.tcl
 export PRE_FLOORPLAN_TCL = $(PNR_SCRIPTS)data_pins.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SCRIPTS)data_pins.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)signoff.tcl

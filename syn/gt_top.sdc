@@ -57,13 +57,15 @@ if {[llength $unit_inputs] > 0} {
   set_input_delay -min [expr {$launch_latency + $io_min}] -clock clk [get_ports $unit_inputs]
 }
 
-# In gt_evb, the descriptor comes from logic after a late register of gt_l1b, and the meta
-# word and read grant of gt_rin answer requests of gt_evb in the same cycle. Their maximum
-# delay is the latest arrival measured at WC in the sending layouts with margin, and every
-# path from them still has the slack that the layout reports.
+# In gt_evb, the descriptor comes from logic after a late register of gt_l1b, the meta word
+# and read grant of gt_rin answer requests of gt_evb in the same cycle, and the close valid
+# passes through gt_rin from the timing record. Their maximum delay is the latest arrival
+# measured at WC in the sending layouts with margin, and every path from them still has the
+# slack that the layout reports.
 if {[current_design] eq "gt_evb"} {
-  set_input_delay -max [expr {0.48 * $clock_period}] -clock clk \
-    [get_ports {l1b_evb_desc l1b_evb_desc_valid rin_evb_meta rin_evb_rd_gnt}]
+  set_input_delay -max [expr {0.52 * $clock_period}] -clock clk [get_ports {
+    l1b_evb_desc l1b_evb_desc_valid rin_evb_meta rin_evb_rd_gnt rin_evb_close_valid
+  }]
 }
 
 # The outputs that drive the inputs above must change no earlier than the receiver assumes,
