@@ -26,9 +26,9 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # the figures above.
 switch -- [current_design] {
   gt_l1b {
-    # earliest register clock, a macro's, 265 to 280 ps at WC and 166 to 182 ps at BC in three
+    # earliest register clock, a macro's, 210 to 280 ps at WC and 129 to 182 ps at BC in four
     # layouts with the candidate column
-    set launch_latency 150
+    set launch_latency 110
     set unit_inputs {
       tcd_timing tcd_throttle csr_readout_cfg csr_inject tpg_l1b_prim tpg_l1b_valid
       tet_l1b_sums tet_l1b_valid srp_l1b_flags srp_l1b_valid clu_l1b_cand clu_l1b_valid
