@@ -101,9 +101,7 @@ switch -- [current_design] {
     }
   }
   gt_bxa {
-    # the routed tree of gt_bxa came out up to 33 ps earlier at BC than at hold repair, which
-    # left outputs short that had needed no buffer, so these aim 40 ps later
-    set receiver_latency [expr {180 + 40}]
+    set receiver_latency 180
     set held_outputs {bxa_tpg_aligned bxa_tpg_valid}
   }
   default {
