@@ -102,7 +102,7 @@ count, so it reaches both cycles whatever the depth of the pipeline.
      - ``trigger_timing``, ``readout_throttle_states``
    * - L1A in the resync crossing
      - ``gt_tcd_cov.c_l1a_in_resync_crossing``
-     - ``readout_resync``
+     - ``readout_resync``, ``readout_resync_misplaced`` (resync at every phase, after a misplaced strobe)
    * - BC0 at the wrong bunch count
      - ``gt_tcd_cov.c_bc0_early``
      - ``trigger_timing``
