@@ -1,7 +1,7 @@
 Layout
 ======
 
-The block is laid out unit by unit in ASAP7, because the whole design, with its 32 link receivers and 32 readout inputs, is about 930,000 cells after synthesis. Every unit top goes through the same synthesis script as ``make synth``, then the stock OpenROAD-flow-scripts for ASAP7 from floorplan to final GDS with the router, under one configuration (``pnr/config.mk``) and one SDC (``syn/gt_top.sdc``). The SDC constrains every port of any top with ``all_inputs`` and ``all_outputs``, so a unit is timed at 384 MHz with the same separate minimum (50 ps) and maximum (30 percent of the period) port delays as the block. The exception is the minimum delay of the ``gt_l1b`` and ``gt_evb`` inputs that other units drive, which counts from a stated clock latency (see `Port delays of the unit tops`_). The commands of each tool are in ``tools/tools.mk`` and ``tools/README.rst``.
+The block is laid out unit by unit in ASAP7, because the whole design, with its 32 link receivers and 32 readout inputs, is about 930,000 cells after synthesis. Every unit top goes through the same synthesis script as ``make synth``, then the stock OpenROAD-flow-scripts for ASAP7 from floorplan to final GDS with the router, under one configuration (``pnr/config.mk``) and one SDC (``syn/gt_top.sdc``). The SDC constrains every port of any top with ``all_inputs`` and ``all_outputs``, so a unit is timed at 384 MHz with the same separate minimum (50 ps) and maximum (30 percent of the period) port delays as the block. The exceptions are the minimum delay of the ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` inputs that other units drive, which counts from a stated clock latency, the matching minimum delay of the outputs that drive them, and the maximum delay of five ``gt_evb`` inputs that come through logic of another unit (see `Port delays of the unit tops`_). The commands of each tool are in ``tools/tools.mk`` and ``tools/README.rst``.
 
 What make pnr runs
 ------------------
@@ -134,7 +134,7 @@ Configuration
      - ``pnr/signoff.tcl``
      - cell counts, routing state, area, the worst path per corner and check, the earliest and latest register clock per corner and the latest input delay
 
-The power grid is the platform's own, with M1 and M2 rails, M5 and M6 straps, and a grid around each macro that joins its M4 pins to M5. The SDC is used as written. Its exceptions are the false path from ``rst_n``, whose reason is given in the SDC itself, and the launching latency of the inputs of ``gt_l1b`` and ``gt_evb``.
+The power grid is the platform's own, with M1 and M2 rails, M5 and M6 straps, and a grid around each macro that joins its M4 pins to M5. The SDC is used as written. Its exceptions are the false path from ``rst_n``, whose reason is given in the SDC itself, and the port delays between units described in the next section.
 
 ``gt_rin`` does not fit a square core at 50 percent, because its macro is taller than the core's side, so it gets a tall core. ``gt_tpg`` at 50 percent left 15 percent of the die over the routing capacity in global routing, and the flow stopped. ``gt_evb`` got a smaller die while its inputs still had the block's port delays, to shorten the clock tree whose latency hold buffers had to cover on every input. It keeps it, because the layouts with the launching latency were made with it.
 
@@ -773,12 +773,549 @@ The earliest register clocks are those of the run above. Only ``gt_l1b`` was tri
 
 The setup miss of the second trial is not a long path in the RTL. ``srp_l1b_valid`` is the enable of the 198 registers of ``u_lbuf.flag_code_q``, and the repair left 16 hold buffers and a chain of 51 buffers and inverters on its way to the last of them, which arrived 25.3 ps late.
 
+Layout of the current RTL
+-------------------------
+
+All twelve units were laid out on the cluster finder RTL in one run of ``make pnr`` on commit 1068b77, on three threads (``PNR_CORES=3``) beside other jobs, in 87 minutes, and every unit passes ``pnr/check.py``. The columns are those of the results table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 6 8 8 7 7 7 7 5 6 6 11
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - gt_tcd
+     - 1,059
+     - 0
+     - 144
+     - 60
+     - 569.4
+     - 33.0
+     - 788.2
+     - 20.1
+     - 0
+     - yes
+     - 0.7
+     - equivalent
+   * - gt_lrx
+     - 1,625
+     - 0
+     - 239
+     - 58
+     - 1490.5
+     - 38.7
+     - 1653.5
+     - 19.2
+     - 0
+     - yes
+     - 0.8
+     - equivalent
+   * - gt_tet
+     - 5,127
+     - 0
+     - 659
+     - 63
+     - 879.1
+     - 45.0
+     - 1341.3
+     - 19.4
+     - 0
+     - yes
+     - 1.5
+     - equivalent
+   * - gt_ttx
+     - 7,681
+     - 0
+     - 997
+     - 69
+     - 1322.7
+     - 63.3
+     - 1606.6
+     - 19.3
+     - 0
+     - yes
+     - 2.7
+     - equivalent
+   * - gt_rin
+     - 8,421
+     - 1
+     - 2,557
+     - 43
+     - 658.4
+     - 65.2
+     - 829.1
+     - 20.1
+     - 0
+     - yes
+     - 3.0
+     - equivalent
+   * - gt_srp
+     - 36,235
+     - 0
+     - 4,578
+     - 66
+     - 819.1
+     - 65.4
+     - 1328.6
+     - 19.5
+     - 0
+     - yes
+     - 4.2
+     - equivalent
+   * - gt_clu
+     - 39,130
+     - 0
+     - 5,077
+     - 59
+     - 689.0
+     - 59.0
+     - 1363.2
+     - 18.3
+     - 0
+     - yes
+     - 3.1
+     - equivalent
+   * - gt_l1b
+     - 66,438
+     - 20
+     - 59,291
+     - 53
+     - 182.6
+     - 56.8
+     - 646.7
+     - 16.1
+     - 0
+     - yes
+     - 4.2
+     - equivalent
+   * - gt_csr
+     - 130,240
+     - 2
+     - 21,364
+     - 57
+     - 776.7
+     - 63.7
+     - 1311.6
+     - 18.9
+     - 0
+     - yes
+     - 6.9
+     - equivalent
+   * - gt_evb
+     - 213,731
+     - 8
+     - 49,865
+     - 75
+     - 546.5
+     - 51.4
+     - 773.1
+     - 6.3
+     - 0
+     - yes
+     - 9.1
+     - equivalent
+   * - gt_bxa
+     - 247,589
+     - 1
+     - 35,101
+     - 63
+     - 287.8
+     - 58.5
+     - 668.3
+     - 17.0
+     - 0
+     - yes
+     - 19.3
+     - equivalent
+   * - gt_tpg
+     - 329,117
+     - 0
+     - 44,302
+     - 43
+     - 621.9
+     - 42.1
+     - 1258.0
+     - 15.8
+     - 0
+     - yes
+     - 16.5
+     - equivalent
+
+The port check of the sending side then failed on these layouts for 21 of the 28 connections (table in `Port delays of the unit tops`_). The SDC was changed in two ways. The outputs that feed an input with a launching latency get a minimum output delay of minus that latency minus 30 ps in their own unit (the hold uncertainty of 20 ps is added by the check), so that the sending unit's hold repair holds them. Five inputs of ``gt_evb`` that come through logic of another unit (``l1b_evb_desc``, ``l1b_evb_desc_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt`` and ``rin_evb_close_valid``) get a maximum delay of 52 percent of the period, above their latest arrival. ``gt_tcd`` needed more hold buffers for its held outputs than the repair allows by default (20 percent of the cells), so a hook after the clock tree (``pnr/hold_buffers.tcl``) repairs hold once more with the allowance that ``pnr/config.mk`` sets for that unit alone.
+
+The units concerned were then laid out again, one at a time with ``make pnr-unit``: ``gt_tet``, ``gt_srp``, ``gt_clu``, ``gt_rin``, ``gt_csr`` and ``gt_bxa`` with the SDC of commit 0540779, ``gt_tcd`` and ``gt_evb`` with that of commit cec119f, and ``gt_l1b`` on commit 19fad3c, whose RTL has the fix of the resync lookup in ``gt_l1b_events`` and whose SDC takes the launching latency of ``gt_l1b`` down to 110 ps, because the first layout of the fixed RTL had its earliest register clock at 129.3 ps at BC, under the 150 ps then stated. The SDC sections of these units are the same in the current tree, except that of ``gt_bxa`` (see `Timing misses`_). The RTL of every other unit is that of commit 1068b77, because the later commits of ``rtl/`` change only comments and formatting outside ``gt_l1b_events``. ``gt_lrx``, ``gt_ttx`` and ``gt_tpg`` keep their rows of the run above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 6 8 8 7 7 7 7 5 6 6 11
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - gt_tcd
+     - 1,623
+     - 0
+     - 197
+     - 82
+     - 548.5
+     - 29.2
+     - 778.7
+     - 17.5
+     - 0
+     - yes
+     - 1.0
+     - equivalent
+   * - gt_tet
+     - 6,137
+     - 0
+     - 765
+     - 73
+     - 869.8
+     - 39.7
+     - 1339.4
+     - 18.2
+     - 0
+     - yes
+     - 2.9
+     - equivalent
+   * - gt_rin
+     - 8,904
+     - 1
+     - 2,602
+     - 44
+     - 562.1
+     - 52.1
+     - 779.8
+     - 9.0
+     - 0
+     - yes
+     - 1.3
+     - equivalent
+   * - gt_srp
+     - 37,553
+     - 0
+     - 4,691
+     - 67
+     - 817.3
+     - 65.8
+     - 1327.8
+     - 7.2
+     - 0
+     - yes
+     - 1.8
+     - equivalent
+   * - gt_clu
+     - 40,030
+     - 0
+     - 5,150
+     - 60
+     - 682.9
+     - 59.0
+     - 1370.2
+     - 14.0
+     - 0
+     - yes
+     - 2.5
+     - equivalent
+   * - gt_l1b
+     - 61,109
+     - 20
+     - 58,892
+     - 52
+     - 389.4
+     - 32.4
+     - 717.2
+     - 13.5
+     - 0
+     - yes
+     - 6.4
+     - equivalent
+   * - gt_csr
+     - 129,967
+     - 2
+     - 21,336
+     - 57
+     - 766.3
+     - 62.9
+     - 1307.8
+     - 3.9
+     - 0
+     - yes
+     - 5.5
+     - equivalent
+   * - gt_evb
+     - 225,791
+     - 8
+     - 51,043
+     - 77
+     - 295.1
+     - 29.4
+     - 671.7
+     - 6.4
+     - 0
+     - yes
+     - 13.5
+     - equivalent
+   * - gt_bxa
+     - 247,631
+     - 1
+     - 35,103
+     - 63
+     - 287.6
+     - 59.0
+     - 668.4
+     - -12.8
+     - 0
+     - yes
+     - 8.1
+     - equivalent
+
+Every unit of this set passes ``pnr/check.py`` except ``gt_bxa``. The port check, run on the twelve layouts of the current set (``gt_bxa`` from its second attempt, see `Timing misses`_) with the command that ``make pnr`` uses, passes for 27 of the 28 connections. The one miss is ``evb_release`` into ``gt_l1b``, which leaves ``gt_evb`` through logic from ``tcd_timing`` and arrives 484.7 ps late at WC, because the held ``tcd_timing`` is later at WC than before. The worst setup slack in the ``gt_l1b`` layout is 389.4 ps, so the miss is not covered by the slack of the receiving unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 9 9 9 9 18
+
+   * - Sending output
+     - Receiving input
+     - Earliest, BC (ps)
+     - Margin (ps)
+     - Latest, WC (ps)
+     - Margin (ps)
+     - Path through
+   * - ``gt_csr.csr_readout_cfg``
+     - ``gt_evb.csr_readout_cfg``
+     - 233.9
+     - 73.9
+     - 735.8
+     - 45.4
+     -
+   * - ``gt_l1b.l1b_evb_desc_valid``
+     - ``gt_evb.l1b_evb_desc_valid``
+     - 354.8
+     - 194.8
+     - 1036.6
+     - 317.5
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_l1b.l1b_evb_desc``
+     - ``gt_evb.l1b_evb_desc``
+     - 356.9
+     - 196.9
+     - 1144.6
+     - 209.5
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_rin.rin_evb_close_valid``
+     - ``gt_evb.rin_evb_close_valid``
+     - 235.2
+     - 75.2
+     - 1019.9
+     - 334.2
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_rin.rin_evb_close``
+     - ``gt_evb.rin_evb_close``
+     - 172.5
+     - 12.5
+     - 485.2
+     - 296.0
+     -
+   * - ``gt_rin.rin_evb_meta``
+     - ``gt_evb.rin_evb_meta``
+     - 175.9
+     - 15.9
+     - 1193.4
+     - 160.7
+     - ``gt_evb.evb_rin_meta_slot`` at WC
+   * - ``gt_rin.rin_evb_rd_data``
+     - ``gt_evb.rin_evb_rd_data``
+     - 169.0
+     - 9.0
+     - 475.2
+     - 306.0
+     -
+   * - ``gt_rin.rin_evb_rd_double``
+     - ``gt_evb.rin_evb_rd_double``
+     - 213.1
+     - 53.1
+     - 456.1
+     - 325.1
+     -
+   * - ``gt_rin.rin_evb_rd_gnt``
+     - ``gt_evb.rin_evb_rd_gnt``
+     - 268.4
+     - 108.4
+     - 1172.8
+     - 181.3
+     - ``gt_evb.evb_rin_rd_req`` at WC
+   * - ``gt_rin.rin_evb_rd_valid``
+     - ``gt_evb.rin_evb_rd_valid``
+     - 216.4
+     - 56.4
+     - 471.0
+     - 310.2
+     -
+   * - ``gt_tcd.tcd_timing``
+     - ``gt_evb.tcd_timing``
+     - 217.5
+     - 57.5
+     - 622.4
+     - 158.8
+     -
+   * - ``gt_FAIL.evb.evb_release``
+     - ``gt_into.l1b.evb_l1b_release:``
+     - 1265.9
+     - ps
+     - WC,
+     - 484.7
+     - ``gt_ps after the 781.2 ps assumed, from tcd.tcd_timing through gt_evb`` at 
+   * - ``gt_clu.clu_cand_valid``
+     - ``gt_l1b.clu_l1b_valid``
+     - 307.9
+     - 147.9
+     - 645.5
+     - 135.7
+     -
+   * - ``gt_clu.clu_cand``
+     - ``gt_l1b.clu_l1b_cand``
+     - 214.0
+     - 54.0
+     - 692.5
+     - 88.7
+     -
+   * - ``gt_csr.csr_inject``
+     - ``gt_l1b.csr_inject``
+     - 242.2
+     - 82.2
+     - 635.1
+     - 146.1
+     -
+   * - ``gt_csr.csr_readout_cfg``
+     - ``gt_l1b.csr_readout_cfg``
+     - 233.9
+     - 73.9
+     - 735.8
+     - 45.4
+     -
+   * - ``gt_evb.evb_l1b_desc_pop``
+     - ``gt_l1b.evb_l1b_desc_pop``
+     - 344.3
+     - 184.3
+     - 668.2
+     - 113.0
+     -
+   * - ``gt_evb.evb_release``
+     - ``gt_l1b.evb_l1b_release``
+     - 291.2
+     - 131.2
+     - 1265.9
+     - -484.7
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_srp.srp_l1b_flags``
+     - ``gt_l1b.srp_l1b_flags``
+     - 207.2
+     - 47.2
+     - 617.1
+     - 164.1
+     -
+   * - ``gt_srp.srp_l1b_valid``
+     - ``gt_l1b.srp_l1b_valid``
+     - 208.5
+     - 48.5
+     - 440.1
+     - 341.1
+     -
+   * - ``gt_tcd.tcd_throttle``
+     - ``gt_l1b.tcd_throttle``
+     - 223.4
+     - 63.4
+     - 522.1
+     - 259.1
+     -
+   * - ``gt_tcd.tcd_timing``
+     - ``gt_l1b.tcd_timing``
+     - 217.5
+     - 57.5
+     - 622.4
+     - 158.8
+     -
+   * - ``gt_tet.tet_sums_valid``
+     - ``gt_l1b.tet_l1b_valid``
+     - 221.3
+     - 61.3
+     - 498.2
+     - 283.0
+     -
+   * - ``gt_tet.tet_sums``
+     - ``gt_l1b.tet_l1b_sums``
+     - 219.1
+     - 59.1
+     - 530.3
+     - 250.9
+     -
+   * - ``gt_tpg.tpg_prim_valid``
+     - ``gt_l1b.tpg_l1b_valid``
+     - 296.7
+     - 136.7
+     - 551.6
+     - 229.6
+     -
+   * - ``gt_tpg.tpg_prim``
+     - ``gt_l1b.tpg_l1b_prim``
+     - 288.2
+     - 128.2
+     - 668.2
+     - 113.0
+     -
+   * - ``gt_bxa.bxa_tpg_aligned``
+     - ``gt_tpg.bxa_tpg_aligned``
+     - 241.6
+     - 11.6
+     - 774.0
+     - 7.2
+     -
+   * - ``gt_bxa.bxa_tpg_valid``
+     - ``gt_tpg.bxa_tpg_valid``
+     - 355.9
+     - 125.9
+     - 735.3
+     - 45.9
+     -
+   * - ``gt_csr.csr_tpg_cfg``
+     - ``gt_tpg.csr_tpg_cfg``
+     - 237.0
+     - 7.0
+     - 729.5
+     - 51.7
+     -
+
 Timing misses
 -------------
 
 In the run on commit 54c64b5, ``gt_tpg`` missed setup at WC by 62.4 ps, on the path from input ``bxa_tpg_valid`` to ``g_engine[7].u_engine.map_ring_q[43]``. The input arrives at 781 ps, 30 percent of the period, and that path ran through 42 hold buffers, which hold repair had put there for the short paths from the inputs into the same registers, because the unit's registers see the clock 371 to 461 ps after the edge at WC while its inputs had the block's 50 ps minimum delay. Every input of ``gt_tpg`` is driven by another unit, so it was given a launching latency of 180 ps, under its earliest register clock of 371.3 ps at WC and 225.9 ps at BC, and in the run above it meets setup with 621.9 ps to spare at WC.
 
 No unit misses setup or hold in the run above. The hold misses of ``gt_l1b`` came from its input ports and closed with the launching latency. The miss of ``gt_evb`` into the write data of a block FIFO macro closed with it as well, with no change of the configuration. In the layout with the launching latency the tree brings the clock to the block FIFO macros before it reaches the builder registers (220.3 ps against 229.6 ps at BC on the worst such path), where it had come 16 ps after them, and the worst write-data path now has 14.0 ps of hold slack at BC. The macro placement that keeps the registers of ``gt_l1b`` together was not needed and was not tried.
+
+``gt_bxa`` misses hold at BC at its held outputs in both attempts with the held outputs. In the first, held for the 230 ps that ``gt_tpg`` assumes, the outputs ``bxa_tpg_aligned`` end 12.8 ps short. They had met hold with margin at the repair after global routing and carry no hold buffer, because the routed clock tree brought their registers the clock about 33 ps earlier than the estimate at repair. The second attempt held them for 40 ps more, and the outputs ended 28.4 ps short of that, but at 241.6 ps, which is 11.6 ps after what ``gt_tpg`` assumes, so the port check passes on that layout. The SDC keeps the figure of the first attempt. ``gt_bxa`` also reached the repair's buffer limit after the clock tree in both attempts.
 
 The margins left are small. The worst BC hold of ``gt_l1b`` is 3.7 ps, into the write data of a latency-buffer macro, and that of ``gt_evb`` is 7.6 ps, between two builder registers. In both units hold repair still stopped at its buffer limit, after the clock tree and after global routing. The flow gives the same layout for the same inputs, but a change of the RTL or of the constraints of these units can bring a hold miss back.
 

@@ -19,7 +19,7 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 
 ## Release status
 
-Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then the cluster finder, the first item of the later work, has been added: the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer, and a candidate block in every normal fragment, whose header now carries format version 1. Lanes 0 and 1 and the primitive latency are as in release 1.0. The figures below are those of the current tree, except where a row says release 1.0. Nothing in the known-issues list is a data corruption or a hang.
+Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then the cluster finder, the first item of the later work, has been added: the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer, and a candidate block in every normal fragment, whose header now carries format version 1. Lanes 0 and 1 and the primitive latency are as in release 1.0. One fault of release 1.0 has been fixed since: after a resync in mid-crossing, the lookup of the crossing cut short could arrive after the L1A of the new crossing, which then took its record as never read and had every latency-buffer part marked stale (`readout_resync_misplaced`). The figures below are those of the current tree, except where a row says release 1.0. Nothing in the known-issues list is a data corruption or a hang.
 
 ## Features
 
@@ -64,20 +64,21 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing of every lane, candidates included (295, 475, 187, 294 and 474 crossings on five seeds, capture phases 5, 7, 2, 0 and 1; 123 crossings in each test of `trigger_lock` with errors and unlock) | `make test ONLY=trigger_top,trigger_lock` |
 | relock after a word slip | within 4 clean frames | locked again on the third clean frame with `UNLOCK_COUNT` 15 | `make test ONLY=trigger_lock` |
 | single corrupted frame | costs only its crossing | only that crossing differs from a clean run | `make test ONLY=trigger_lock` |
-| throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As, 24,000 crossings), release 1.0 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
-| output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 44 beats, release 1.0 | same |
-| stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 89 beats, release 1.0 | same |
-| suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact, release 1.0 | same |
+| throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As over 23,635 crossings), on commit 1068b77 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
+| output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 46.0 beats (44 at release 1.0, before the candidate block) | same |
+| stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 90.9 beats | same |
+| suppression off | BUSY asserts, no fragment lost | BUSY reached, 279 of 504 L1As empty, none lost, every fragment bit-exact | same |
 | mutants | every row killed or proved equivalent, at most two waived | 40 live rows, 10 of them drawn from the cluster finder and the lines changed for it: 35 killed by their tests, 4 proved equivalent, 1 waived (m31, whose equivalence `make formal` proves, reason in `dv/mutants/waivers.tsv`); 2 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
-| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765, 618,073 and 347,598 states (protocol, output, output at 16 runs), no violation, 89 s, 73 s and 81 s at a load average of 25 | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 12 of 12 proofs pass (11 unbounded, `l1b_order` bounded at 12 cycles) and all 9 cover runs reach their cases, 21 runs in 6.1 minutes with two at a time | `make formal` |
-| cells and area, full size | (reported) | 976,403 cells (210,876 registers), 269,176 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,456 bits | `make synth` |
-| setup slack, slow corner, 384 MHz | no negative slack | +329 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout; +752 ps by static timing with ideal clocks | `make synth` |
-| hold slack, fast corner, before the clock tree | reported | -19 ps at the histogram macro's write-data pins (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
-| equivalence, synthesized netlist against the RTL | proved | equivalent, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), about 10 minutes | `make equiv` |
-| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | every control output known in reset and in the 200 cycles after it, and `lock_from_power_up` (trigger, all three lanes against the model) passes, on the cluster finder netlist; `suppression_selective` (readout, every fragment against the model) passed at release 1.0 and did not finish on the cluster finder netlist (see the known issues) | `make gls` |
+| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 783,765, 618,073 and 347,598 states (protocol, output, output at 16 runs), no violation, 21 s, 55 s and 81 s at a load average of 13, on commit 1068b77 | `make model` |
+| formal proofs | every proof passes, a bounded one states its depth | 13 of 13 proofs pass (12 unbounded, `l1b_order` bounded at 12 cycles), the cluster finder's seed rule and compaction (`clu_cand`) included, and all 10 cover runs reach their cases; L1As, resyncs and ECRs may come in any cycle in `l1b_order` and `l1b_classes` | `make formal` |
+| cells and area, full size | (reported) | 975,108 cells (210,876 registers), 268,969 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,456 bits | `make synth` |
+| setup slack, slow corner, 384 MHz | no negative slack | +345.8 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout; +715.6 ps by static timing with ideal clocks | `make synth` |
+| hold slack, fast corner, before the clock tree | reported | -18.4 ps at the histogram macro's write-data pins (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
+| equivalence, synthesized netlist against the RTL | proved | equivalent on commit 7c29f97, whose RTL is the current one, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 11 minutes | `make equiv` |
+| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of commit 1068b77: every control output known in reset and in the 200 cycles after it, and `lock_from_power_up` (trigger, all three lanes against the model) passes; `suppression_selective` (readout) ran out its two hours before its verdict, with its 1,238 output beats identical, cycle for cycle, to those of the RTL run of the same test and seed, which passed against the model (see the known issues) | `make gls` |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| unit layouts of the cluster finder units | as above | `gt_clu`, `gt_ttx`, `gt_l1b` (20 macros) and `gt_evb` on the cluster finder RTL routed with no router DRC violation, met setup and hold at both corners (worst setup +182.6 ps at WC in `gt_l1b`, worst hold +6.3 ps at BC in `gt_evb`) and were proved equal to their RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_UNITS="clu ttx l1b evb"` |
+| unit layouts of the cluster finder RTL | as above | all 12 unit tops in one run on commit 1068b77 pass (worst setup +182.6 ps at WC in `gt_l1b`, worst hold +6.3 ps at BC in `gt_evb`); with the held outputs of the current SDC, 11 of 12 pass and `gt_bxa` misses hold at BC by 12.8 ps at its held outputs (see the known issues); every routed netlist equal to its RTL (tables in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
+| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 27 of 28 connections on the current layouts; `evb_release` into `gt_l1b` arrives 484.7 ps late at WC (7 of 28 on the layouts of commit 1068b77 before the held outputs) | `make pnr` (`pnr/ports.py`) |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.1% of branches overall; `gt_clu` 99.6% and 97.8%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 98.9% and 96.6% | `make coverage` |
 | cover points of the test plan | every point hit | 106 of 106 hit, the cluster finder's included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 39.5 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
@@ -86,12 +87,13 @@ Every fragment of every top-level readout run is compared beat for beat with the
 
 ## Known issues
 
-- `make gls` is not complete on the cluster finder netlist. `gls_reset` and `gls_trigger` pass, but `gls_readout` ran past the runner's one-hour limit on a loaded machine, and a second run with the two-hour limit now in the test table was stopped before it finished.
-- The long throughput runs (`READOUT_LONG=1`) and the Murphi models were not run again after the cluster finder, so their rows are those of release 1.0. The candidate block adds two beats to every normal fragment, and the short throughput tests of the default set pass with it.
-- `gt_csr`, which gained the cluster finder's settings, and the units the cluster finder did not change were not laid out again after it.
-- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
-- The proofs `l1b_classes` and `l1b_order` assume that L1As arrive only at crossing starts. The timing unit does not guarantee it: the L1A of a misplaced strobe arrives mid-crossing, where it is made an empty event, so that case is covered by simulation only.
+- `make gls` does not complete on the cluster finder netlist. `gls_reset` and `gls_trigger` pass, but `gls_readout` ran out the two hours of its test table entry before its comparison with the model, in each of three runs on a shared machine. In the last run (netlist of commit 1068b77) its 1,238 output beats were identical, cycle for cycle, to those of the RTL run of the same test and seed, which passed against the model. The gate-level runs were not repeated on the netlist of the resync lookup fix (commit 7c29f97), which `make equiv` proves equal to its RTL.
+- `pnr/ports.py` fails for one connection. `evb_release` leaves `gt_evb` through logic from the held `tcd_timing` and reaches `gt_l1b` 484.7 ps after the maximum input delay, more than the 389.4 ps of setup slack in the `gt_l1b` layout. A larger maximum delay on that input, or a register on the output, was not tried.
+- `gt_bxa` misses hold at BC at its held outputs in both layouts with them: by 12.8 ps held for 230 ps, and by 28.4 ps held 40 ps longer, where its outputs still arrive 11.6 ps after what `gt_tpg` assumes. The routed clock tree came out earlier than at the hold repair, and the repair reached its buffer limit after the clock tree. The SDC keeps the first figure.
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (3.9 ps in `gt_csr`, 6.4 ps in `gt_evb`).
+- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Its cover run reaches a full run queue and a run merge in cycle 19. A deeper bound and an unbounded proof with lemmas on the run queue took longer than the 3 minutes allowed for one proof. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
 - Mutant m31 is waived rather than listed as proved. The proof `l1b_m31` (`make formal`) shows it equal to the product, but `make mutant-proofs` runs equivalence configurations only. The guard it changes in `gt_l1b_slots` is kept, and `l1b_flags` proves that it never holds a broadcast back, because a slot's flags are always committed before its broadcast.
-- Hold at the fast corner is negative before the clock tree (-19 ps at macro data pins, `make synth`). It is left to the layout's hold repair.
-- The unit layouts of `gt_l1b`, `gt_evb` and `gt_tpg` meet hold only because the SDC states a launching clock latency for their inputs that other units drive (150 ps with the candidate column, 60 ps at release 1.0, 110 and 180 ps, each under the earliest register clock of the unit's own layout). The 50 ps that follow it stand for the sending unit's clock-to-output time, and the sending units' outputs are not checked against it. The worst BC hold slacks left are small (3.7 ps in `gt_l1b` at release 1.0, 6.3 ps in `gt_evb` with the cluster finder), and a layout of the whole block has not been run.
+- The trigger-path units copy their settings from the active registers as the BC0-tagged crossing passes, and the parity scrub repairs only the active registers. An upset of an active word that is copied before its repair (up to about 157 cycles) stays in use until the next BC0-tagged crossing. Driving the copies from the last applied value while the word's parity is bad would close it, and was not done.
+- `gt_clu` holds the reset values of its setting copies (256, 8 and 26) as literals rather than taking them from the generated register package, so a change of the register description would not reach them.
+- Hold at the fast corner is negative before the clock tree (-18.4 ps at macro data pins, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
