@@ -716,7 +716,7 @@ The cluster finder adds ``gt_clu`` and changes three units that are laid out. ``
 
 The run took 32 minutes on a machine shared with other jobs, and all four units pass. The worst BC hold of ``gt_evb`` is into the write data of a block FIFO macro, from ``u_core.g_builder[3].u_build.write_data_q[235]``, with 6.3 ps to spare.
 
-The inputs ``clu_l1b_cand`` and ``clu_l1b_valid`` of ``gt_l1b`` are driven by registers of ``gt_clu``, so the SDC lists them with the other unit-driven inputs of ``gt_l1b`` and they get its launching latency. The candidate column makes the clock tree of ``gt_l1b`` longer, 344 to 616 ps at WC after the clock tree step, and its earliest register clock, the clock pin of a latency-buffer macro, later. With the 60 ps of the smaller layout, hold repair reached its buffer limit with the input paths short by up to 210.4 ps at WC. The stated figure is now 150 ps, under every earliest register clock measured at BC on this RTL (166.2 to 182.1 ps in three layouts). The hold margin of ``gt_l1b`` was also lowered to 10 ps, because at 20 ps the repair still ran out of buffers. ``gt_clu`` and ``gt_ttx`` meet hold with the 50 ps of a chip port on every input, so the SDC states no launching latency for them, and ``gt_evb`` keeps its 110 ps.
+The inputs ``clu_l1b_cand`` and ``clu_l1b_valid`` of ``gt_l1b`` are driven by registers of ``gt_clu``, so the SDC lists them with the other unit-driven inputs of ``gt_l1b`` and they get its launching latency. The candidate column makes the clock tree of ``gt_l1b`` longer, 344 to 616 ps at WC after the clock tree step, and its earliest register clock, the clock pin of a latency-buffer macro, later. With the 60 ps of the smaller layout, hold repair reached its buffer limit with the input paths short by up to 210.4 ps at WC. The stated figure was then 150 ps, under every earliest register clock measured at BC on this RTL (166.2 to 182.1 ps in three layouts). It is 110 ps since the layout of the resync lookup fix (see `Layout of the current RTL`_). The hold margin of ``gt_l1b`` was also lowered to 10 ps, because at 20 ps the repair still ran out of buffers. ``gt_clu`` and ``gt_ttx`` meet hold with the 50 ps of a chip port on every input, so the SDC states no launching latency for them, and ``gt_evb`` keeps its 110 ps.
 
 .. list-table::
    :header-rows: 1

@@ -26,7 +26,7 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # the figures above.
 switch -- [current_design] {
   gt_l1b {
-    # earliest register clock, a macro's, 210 to 280 ps at WC and 129 to 182 ps at BC in four
+    # earliest register clock, a macro's, 210 to 280 ps at WC and 129 to 182 ps at BC in five
     # layouts with the candidate column
     set launch_latency 110
     set unit_inputs {
