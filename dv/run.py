@@ -18,6 +18,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+# GT_BUILD names another build folder, so that several trees of runs can live side by side
+BUILD_ROOT = ROOT / os.environ.get("GT_BUILD", "build")
 sys.path.insert(0, str(ROOT / "dv"))
 from tests import TESTS  # noqa: E402
 
@@ -121,7 +123,7 @@ class Verilator(Simulator):
         super().__init__(jobs)
         self.builds = {}
         self.lock = threading.Lock()
-        self.jobserver_path = ROOT / "build" / self.folder / "jobserver"
+        self.jobserver_path = BUILD_ROOT / self.folder / "jobserver"
         self.jobserver_path.parent.mkdir(parents=True, exist_ok=True)
         self.jobserver_path.unlink(missing_ok=True)
         os.mkfifo(self.jobserver_path)
@@ -151,7 +153,7 @@ class Verilator(Simulator):
             entry = self.builds.setdefault(key, {"lock": threading.Lock(), "problem": None, "done": False})
         with entry["lock"]:
             if not entry["done"]:
-                entry["problem"] = self.build(test, ROOT / "build" / self.folder / "obj" / key)
+                entry["problem"] = self.build(test, BUILD_ROOT / self.folder / "obj" / key)
                 entry["done"] = True
         return entry["problem"]
 
@@ -200,7 +202,7 @@ class Verilator(Simulator):
         env["MAKEFLAGS"] = self.job_slots()
         if CCACHE:
             compile_step.append("OBJCACHE=ccache")
-            env.setdefault("CCACHE_DIR", str(ROOT / "build" / self.folder / "ccache"))
+            env.setdefault("CCACHE_DIR", str(BUILD_ROOT / self.folder / "ccache"))
         log_path = folder / "build.log"
         with open(log_path, "w") as log:
             for step in (command, compile_step):
@@ -216,7 +218,7 @@ class Verilator(Simulator):
         return None
 
     def command(self, test, seed, folder):
-        binary = ROOT / "build" / self.folder / "obj" / self.key(test) / "Vtop"
+        binary = BUILD_ROOT / self.folder / "obj" / self.key(test) / "Vtop"
         command = [str(binary), f"+verilator+seed+{seed}",
                    f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
         if test.get("two_state"):
@@ -244,7 +246,7 @@ def run_one(simulator, test, seed, base_env):
 
 
 def run_sim(simulator, test, seed, base_env):
-    folder = ROOT / "build" / simulator.folder / test["name"] / f"seed{seed}"
+    folder = BUILD_ROOT / simulator.folder / test["name"] / f"seed{seed}"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     results = folder / "results.xml"
@@ -353,7 +355,7 @@ def main():
         outcomes += [(test["name"], seed, "skipped") for seed in test.get("seeds", [1])]
     if args.sim == "verilator":
         # the coverage report reads the outcome of every run from here
-        table = ROOT / "build" / simulator.folder / "runs.tsv"
+        table = BUILD_ROOT / simulator.folder / "runs.tsv"
         table.write_text("".join(f"{name}\t{seed}\t{result}\n" for name, seed, result in outcomes))
     if total_passed + total_failed == 0:
         total_failed = 1
