@@ -523,7 +523,7 @@ Front ends keep bit 15 of every sample clear, so that no data word carries a mar
 Packet checks
 ~~~~~~~~~~~~~
 
-When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until the link closes it.
+When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until its packet ends or the link closes it. A packet ends in the cycle of its trailer, of a header marker inside it, or of the error that closes its slot. From then on its slot takes part in no match and no timeout. A packet that ends with a good trailer closes its slot normally once the last channel decision of the packet has retired (see `Channel timing`_), at most 8 cycles after the trailer, so a packet that follows at once never closes the previous slot as missing. A packet that ends in error closes its slot with that error at once, and the decisions of its channels still in flight are dropped.
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +543,7 @@ When word 1 has arrived, the event number and bunch count are compared with ever
      - the slot is closed with error and its data dropped, counted in ``CRC``
    * - a word that is not a header outside a packet
      - discarded, counted in ``STRAY_WORDS``
-   * - slot not closed ``RIN_TIMEOUT`` crossings (values below 2 act as 2) after its L1A crossing
+   * - slot still open ``RIN_TIMEOUT`` crossings (values below 2 act as 2) after its L1A crossing
      - closed as timed out at the start of that crossing, counted in ``TIMEOUT``
 
 A trailer marker ends the packet where it appears, so a trailer before word 77 is a length error and the words after it are outside the packet. The rest of a packet dropped by a resync or by its slot's timeout, up to its trailer, is discarded and not counted. CRC and LENGTH count only packets that fill a slot. A packet with both a length and a CRC error counts as a length error. A packet whose trailer arrives within 4 cycles of its slot's timeout may close either way. A closed slot with any error raises ``IRQ_STATUS.READOUT_ERROR``.
@@ -551,14 +551,48 @@ A trailer marker ends the packet where it appears, so a trailer before word 77 i
 Zero suppression
 ~~~~~~~~~~~~~~~~
 
-The settings in force for an event (mode, thresholds and force mask) are those active in the crossing after its L1A crossing, when its slot is opened. A channel's peak is the largest of its six samples. The channel is kept when:
+The settings in force for an event (mode, thresholds and force mask) are those active in phase 3 of the crossing after its L1A crossing, when its slot is opened. The apply of a BC0 comes earlier in that crossing, so an L1A in the crossing just before a BC0 takes the values applied at that BC0. A channel's peak is the largest of its six samples. The channel is kept when:
 
 * ``ZS_CFG.MODE`` is 0 (off), or
 * its bit in the link's ``FORCE_MASK`` is set (a forced channel), or
 * the mode is 1 (global) and the peak exceeds ``ZS_THR.NORMAL``, or
 * the mode is 2 or 3 (selective) and the peak exceeds ``ZS_THR.NORMAL`` for a LOW flag, ``ZS_THR.MINIMAL`` for any other flag.
 
-For each event and link, the readout input keeps the kept mask, the sum of the peaks of all kept channels, the number of forced channels and the number of other kept channels.
+For each event and link, the readout input keeps the kept mask, the late mask (see `Channel timing`_), the sum of the peaks of all kept channels, the number of forced channels and the number of other kept channels. A channel dropped by channel timing is in none of these except the late mask.
+
+Channel timing
+~~~~~~~~~~~~~~
+
+Every readout input forms an amplitude-weighted time for the channels of an event and can flag or drop channels that are out of time (pile-up from other crossings, and spikes). The settings are ``TIME_CFG.MODE``, ``TIME_CFG.TLO``, ``TIME_CFG.THI``, ``TIME_PED.PEDESTAL`` (``P``) and ``TIME_AMP.MIN`` (``A``). They are staged and shadowed like the zero-suppression settings, and those in force for an event are the active values in phase 3 of the crossing after its L1A crossing, when its slot is opened, as for the zero-suppression settings. For a channel with samples ``s0`` to ``s5``:
+
+.. code-block:: text
+
+   a_i = max(s_i - P, 0)          for i = 0 to 5
+   S   = a_0 + a_1 + a_2 + a_3 + a_4 + a_5
+   W   = 1 a_1 + 2 a_2 + 3 a_3 + 4 a_4 + 5 a_5
+   timed    = S > A
+   in_time  = TLO * S <= 32 * W <= THI * S
+
+``S`` fits 18 bits and ``W`` 19 bits. ``TLO`` and ``THI`` are in 1/32 of a sample, so a channel is in time when its mean sample index ``W / S`` lies in ``[TLO / 32, THI / 32]``. No quotient is formed, and a window with ``TLO`` above ``THI`` has every timed channel out of time.
+
+A channel is judged when ``TIME_CFG.MODE`` is not 0, ``ZS_CFG.MODE`` is not 0 and its peak exceeds the threshold of the zero-suppression rule for its tower (``ZS_THR.NORMAL`` in global mode or for a LOW flag, ``ZS_THR.MINIMAL`` for any other flag in selective mode). Its force-mask bit does not matter for judging. A judged channel that is timed and not in time is late, and its bit is set in the link's late mask. Channels that are not judged, including forced channels below the threshold and every channel with ``S`` at or below ``A``, are never late.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``TIME_CFG.MODE``
+     - Late channel
+   * - 0 (off)
+     - nothing is judged and the late mask is empty
+   * - 1 (flag)
+     - kept, and listed in the late mask
+   * - 2 or 3 (suppress)
+     - dropped and listed where dropping is allowed, otherwise kept and listed
+
+Dropping is allowed where the channel was judged at the normal threshold and nothing else holds it: the tower's flag is LOW in selective mode, or the mode is global and the tower's flag is not FORCED, and in both cases the channel's force-mask bit is clear. A channel of a MEDIUM, HIGH_NEIGHBOURHOOD or FORCED tower in selective mode is therefore never dropped by timing, so no crystal of a medium tower or of a high-interest 3 x 3 is suppressed past the minimal threshold, and a forced tower or a force-mask channel never loses a channel. A dropped channel is not written to the derandomizer and adds nothing to the kept sum, the forced count or the other count, so the readout energy filter sees only what is kept. A listed channel that was kept is in both the kept mask and the late mask, and a dropped one only in the late mask.
+
+A link whose slot closes as missing, timed out or with an error has an empty late mask, as its kept mask is. ``RL_COUNT_E.LISTED`` adds the number of channels in the late mask of every slot that the link closes normally, saturating at 0xFFFF.
 
 Readout energy filter
 ---------------------
@@ -592,7 +626,7 @@ Header beat:
    * - 3
      - ``{status[15:0], length[15:0]}``, length in beats including header and trailer
 
-Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. The format version names the layout of the fragment and is 1 in every fragment, for the layout given here. Version 0 is the earlier layout, without the candidate block and the candidate status bits.
+Types: 0 normal, 1 empty, 2 rejected, 3 lost, 4 flushed. The format version names the layout of the fragment. A normal fragment whose event has ``TIME_CFG.MODE`` not 0 in force carries version 2, and every other fragment carries version 1. Version 2 differs from version 1 only by the timing words of its data blocks. Version 0 is the earlier layout, without the candidate block and the candidate status bits.
 
 Status bits:
 
@@ -675,9 +709,10 @@ A data block holds 32-bit words packed four to a beat, in order, the last beat p
 
 * a block header ``{8'hB0 + b, beats[7:0], status[15:0]}``, where ``b`` is the builder (row), ``beats`` the block length including its header beat, and ``status`` two bits per link ``8b + j`` at bits ``[2j+1:2j]``: 0 closed normally, 1 missing, 2 timed out, 3 error,
 * for each tower ``8b + j`` in order, a tower word ``{flag[1:0], ded, 4'b0, kept_mask[24:0]}``, where ``ded`` is set when a derandomizer double error was seen in one of its entries,
+* in a version 2 fragment only, for each tower ``8b + j`` in order, a timing word ``{7'b0, late_mask[24:0]}``,
 * the channel words, three for each kept channel (``{s1, s0}``, ``{s3, s2}``, ``{s5, s4}``), for tower ``8b`` first and within a tower in ascending channel order.
 
-All eight tower words come before the first channel word. A link closed with missing, timeout or error has an empty kept mask. The flag in the tower word is the one used for suppression.
+All eight tower words, and in version 2 the eight timing words, come before the first channel word, so the timing words add exactly two beats to a block. A link closed with missing, timeout or error has an empty kept mask and an empty late mask. The flag in the tower word is the one used for suppression.
 
 Trailer beat:
 
@@ -754,7 +789,7 @@ The register map is given in :doc:`registers`, which is generated from the regis
 
 Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
 
-Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair. A trigger-path setting is copied into the pipeline only as the BC0-tagged crossing passes, so a corrupted active word that is copied before its repair stays in use until the next such crossing.
+Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair. In every cycle in which an active word has bad parity, the units are given its last applied copy in its place, so a corrupted value is never copied into the trigger pipeline at the BC0-tagged crossing nor into a slot broadcast. An apply replaces a corrupted word with the staged value as it replaces any other. A read of the active address returns the active copy as stored, with the corrupted bit, until the scrubber has reloaded it.
 
 Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``, which also clears ``PARITY_STATUS.COUNT`` and the occupancy high-water mark. Status bits marked W1C clear when written with 1. Where requests meet in one cycle the outcome is:
 
@@ -839,7 +874,7 @@ Errors
      - ``DERAND_DOUBLE``
      - tower word ``ded``
    * - configuration parity
-     - word reloaded from last applied copy
+     - last applied copy used until the word is reloaded from it
      - ``PARITY_STATUS``
      - ``IRQ PARITY``
 
@@ -860,6 +895,8 @@ Orbits of 64 to 256 crossings are used in every test.
      - 1 MHz mean Poisson L1A (one L1A per 48 crossings on average) with at least 3 crossings between L1As, 25% random output backpressure, selective suppression, at most one high-interest tower per event; the throttle never goes past WARNING and the output occupancy high-water mark stays under 512 beats
    * - suppression off
      - the same traffic with ``ZS_CFG.MODE`` 0; the throttle reaches BUSY, and every L1A still gives a fragment
+   * - throughput with timing suppression
+     - the throughput traffic with pile-up, ``TIME_CFG.MODE`` 2, ``TLO`` 64, ``THI`` 112, ``TIME_PED`` 100 and ``TIME_AMP`` 60; the same limits as the throughput target, with the mean normal fragment reported, and the same traffic with ``ZS_CFG.MODE`` 0 reaches BUSY with every L1A still giving a fragment
    * - single bad frame
      - only the crossing of the bad frame differs from a clean run
    * - relock
@@ -868,3 +905,5 @@ Orbits of 64 to 256 crossings are used in every test.
      - the last beat of event 0's fragment leaves within 64 crossings of the resync crossing, starting from FULL with an L1A in the resync crossing
 
 The shower and noise model for the throughput target: every crystal sample is a pedestal of 100 counts plus Gaussian noise of 2 counts RMS, rounded and clamped to 0 to 32,767. Half of the events carry one shower in a random tower, with the shower's energy uniform between 1,000 and 20,000 counts. The shower's central crystal is a random crystal of that tower and receives 60% of the energy, and a crystal at Manhattan distance ``k`` crystals receives ``0.6 E exp(-k)``. The six samples of a crystal with amplitude ``A`` are ``A`` times 0, 0.3, 1.0, 0.7, 0.4 and 0.2 plus pedestal and noise. The trigger data mark the shower's tower high and no other tower. ``ZS_THR.MINIMAL`` is 110 (five noise RMS above pedestal) and ``ZS_THR.NORMAL`` is 140. The stress case with the minimal threshold at 0 is reported beside the target.
+
+With pile-up, every crystal outside the shower independently carries, with probability 0.05, a pile-up pulse of amplitude uniform between 100 and 2,000 counts from another crossing, added to its samples with the same shape shifted by ``d`` samples, ``d`` being -2 or +2 with equal probability (shape index ``i - d``, zero outside 0 to 5). Shower pulses are not shifted. The unshifted shape has its weighted mean at 2.69 samples (86 in 1/32), and the shifted ones at 0.91 and 4.2 samples (29 and 135 in 1/32).

@@ -454,6 +454,31 @@
 #define GT_RIN_TIMEOUT_VALUE_SHIFT 0u
 #define GT_RIN_TIMEOUT_VALUE_MASK 0x000000FFu
 
+/* time_cfg: channel timing mode and window, in 1/32 of a sample */
+#define GT_TIME_CFG_ADDR 0x0510u
+#define GT_TIME_CFG_ACTIVE_ADDR (GT_TIME_CFG_ADDR + GT_ACTIVE_OFFSET)
+#define GT_TIME_CFG_RESET 0x00FF0000u
+#define GT_TIME_CFG_MODE_SHIFT 0u
+#define GT_TIME_CFG_MODE_MASK 0x00000003u
+#define GT_TIME_CFG_TLO_SHIFT 8u
+#define GT_TIME_CFG_TLO_MASK 0x0000FF00u
+#define GT_TIME_CFG_THI_SHIFT 16u
+#define GT_TIME_CFG_THI_MASK 0x00FF0000u
+
+/* time_ped: pedestal subtracted from every sample for channel timing */
+#define GT_TIME_PED_ADDR 0x0514u
+#define GT_TIME_PED_ACTIVE_ADDR (GT_TIME_PED_ADDR + GT_ACTIVE_OFFSET)
+#define GT_TIME_PED_RESET 0x00000000u
+#define GT_TIME_PED_PEDESTAL_SHIFT 0u
+#define GT_TIME_PED_PEDESTAL_MASK 0x0000FFFFu
+
+/* time_amp: amplitude at or below which a channel is not timed */
+#define GT_TIME_AMP_ADDR 0x0518u
+#define GT_TIME_AMP_ACTIVE_ADDR (GT_TIME_AMP_ADDR + GT_ACTIVE_OFFSET)
+#define GT_TIME_AMP_RESET 0x00000000u
+#define GT_TIME_AMP_MIN_SHIFT 0u
+#define GT_TIME_AMP_MIN_MASK 0x0003FFFFu
+
 /* force_mask: channels of readout link i always kept */
 #define GT_FORCE_MASK_BASE 0x0580u
 #define GT_FORCE_MASK_STRIDE 0x4u
@@ -596,6 +621,15 @@
 #define GT_HALO_COUNT_RESET(i) 0x00000000u
 #define GT_HALO_COUNT_COUNT_SHIFT 0u
 #define GT_HALO_COUNT_COUNT_MASK 0x0000FFFFu
+
+/* rl_count_e: readout link i late channels listed in slots closed normally */
+#define GT_RL_COUNT_E_BASE 0x1400u
+#define GT_RL_COUNT_E_STRIDE 0x4u
+#define GT_RL_COUNT_E_COUNT 32u
+#define GT_RL_COUNT_E_ADDR(i) (GT_RL_COUNT_E_BASE + (uint32_t)(i) * GT_RL_COUNT_E_STRIDE)
+#define GT_RL_COUNT_E_RESET(i) 0x00000000u
+#define GT_RL_COUNT_E_LISTED_SHIFT 0u
+#define GT_RL_COUNT_E_LISTED_MASK 0x0000FFFFu
 
 /* spy_data: spy buffer, beat b word k at 0x2000 + 16b + 4k, beats not stored read as zero */
 #define GT_SPY_DATA_BASE 0x2000u

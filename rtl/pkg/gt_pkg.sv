@@ -145,6 +145,12 @@ package gt_pkg;
   localparam int unsigned DERAND_ENTRIES = 32;
   localparam int unsigned DERAND_DATA_W = 104;
 
+  // channel timing
+  localparam int unsigned TIME_WINDOW_W = 8;
+  localparam int unsigned TIME_AMP_W = 18;
+  localparam int unsigned TIME_WEIGHT_W = 19;
+  localparam int unsigned TIME_FRACTION_W = 5;
+
   // event builder and output
   localparam int unsigned NUM_BUILDERS = NUM_ROWS;
   localparam int unsigned LINKS_PER_BUILDER = NUM_COLS;
@@ -356,6 +362,22 @@ package gt_pkg;
     gt_throttle_level_t hyst;
   } gt_throttle_cfg_t;
 
+  typedef enum logic [1:0] {
+    TIME_OFF      = 2'd0,
+    TIME_FLAG     = 2'd1,
+    TIME_SUPPRESS = 2'd2,
+    TIME_SUPPRESS_ALT = 2'd3
+  } gt_time_mode_e;
+
+  // channel timing settings of one event
+  typedef struct packed {
+    gt_time_mode_e             mode;
+    logic [TIME_WINDOW_W-1:0]  window_low;
+    logic [TIME_WINDOW_W-1:0]  window_high;
+    logic [SAMPLE_W-1:0]       pedestal;
+    logic [TIME_AMP_W-1:0]     amp_min;
+  } gt_time_cfg_t;
+
   // readout-path configuration
   typedef struct packed {
     logic [LB_INDEX_W-1:0]                        latency;
@@ -369,6 +391,7 @@ package gt_pkg;
     logic [FILTER_SUM_W-1:0]                      filter_max;
     logic [SAMPLE_W-1:0]                          filter_pedestal;
     logic [SAMPLE_W-1:0]                          filter_thr_loss;
+    gt_time_cfg_t                                 time_cfg;
   } gt_readout_cfg_t;
 
   typedef enum logic [2:0] {
@@ -425,6 +448,8 @@ package gt_pkg;
     logic stray_word;
     logic derand_single;
     logic derand_double;
+    // late channels of a slot closed normally, 0 to 25
+    logic [CHANNEL_COUNT_W-1:0] listed;
   } gt_rl_events_t;
 
 
@@ -445,6 +470,7 @@ package gt_pkg;
     logic [1:0]                 zs_mode;
     logic [SAMPLE_W-1:0]        zs_normal;
     logic [SAMPLE_W-1:0]        zs_minimal;
+    gt_time_cfg_t               time_cfg;
   } gt_slot_bcast_t;
 
   // one link closing a slot
@@ -461,6 +487,7 @@ package gt_pkg;
     gt_close_e                     status;
     logic [1:0]                    flag;
     logic [CHANNELS_PER_TOWER-1:0] kept_mask;
+    logic [CHANNELS_PER_TOWER-1:0] late_mask;
   } gt_rin_meta_t;
 
   // derandomizer entry

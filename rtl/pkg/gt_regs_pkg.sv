@@ -550,6 +550,31 @@ package gt_regs_pkg;
   localparam int unsigned RIN_TIMEOUT_VALUE_LSB = 0;
   localparam int unsigned RIN_TIMEOUT_VALUE_W = 8;
 
+  // time_cfg
+  localparam logic [15:0] TIME_CFG_ADDR = 16'h0510;
+  localparam logic [31:0] TIME_CFG_MASK = 32'h00FFFF03;
+  localparam logic [31:0] TIME_CFG_RESET = 32'h00FF0000;
+  localparam int unsigned TIME_CFG_MODE_LSB = 0;
+  localparam int unsigned TIME_CFG_MODE_W = 2;
+  localparam int unsigned TIME_CFG_TLO_LSB = 8;
+  localparam int unsigned TIME_CFG_TLO_W = 8;
+  localparam int unsigned TIME_CFG_THI_LSB = 16;
+  localparam int unsigned TIME_CFG_THI_W = 8;
+
+  // time_ped
+  localparam logic [15:0] TIME_PED_ADDR = 16'h0514;
+  localparam logic [31:0] TIME_PED_MASK = 32'h0000FFFF;
+  localparam logic [31:0] TIME_PED_RESET = 32'h00000000;
+  localparam int unsigned TIME_PED_PEDESTAL_LSB = 0;
+  localparam int unsigned TIME_PED_PEDESTAL_W = 16;
+
+  // time_amp
+  localparam logic [15:0] TIME_AMP_ADDR = 16'h0518;
+  localparam logic [31:0] TIME_AMP_MASK = 32'h0003FFFF;
+  localparam logic [31:0] TIME_AMP_RESET = 32'h00000000;
+  localparam int unsigned TIME_AMP_MIN_LSB = 0;
+  localparam int unsigned TIME_AMP_MIN_W = 18;
+
   // force_mask
   localparam logic [15:0] FORCE_MASK_ADDR = 16'h0580;
   localparam logic [31:0] FORCE_MASK_MASK = 32'h01FFFFFF;
@@ -701,6 +726,15 @@ package gt_regs_pkg;
   localparam int unsigned HALO_COUNT_COUNT_LSB = 0;
   localparam int unsigned HALO_COUNT_COUNT_W = 16;
 
+  // rl_count_e
+  localparam logic [15:0] RL_COUNT_E_ADDR = 16'h1400;
+  localparam logic [31:0] RL_COUNT_E_MASK = 32'h0000FFFF;
+  localparam int unsigned RL_COUNT_E_COUNT = 32;
+  localparam int unsigned RL_COUNT_E_STRIDE = 4;
+  localparam logic [31:0] RL_COUNT_E_RESET = 32'h00000000;
+  localparam int unsigned RL_COUNT_E_LISTED_LSB = 0;
+  localparam int unsigned RL_COUNT_E_LISTED_W = 16;
+
   // spy_data
   localparam logic [15:0] SPY_DATA_ADDR = 16'h2000;
   localparam logic [31:0] SPY_DATA_MASK = 32'hFFFFFFFF;
@@ -711,7 +745,7 @@ package gt_regs_pkg;
   localparam int unsigned SPY_DATA_VALUE_W = 32;
 
   // shadowed words in address order
-  localparam int unsigned SHADOW_WORDS = 157;
+  localparam int unsigned SHADOW_WORDS = 160;
   localparam int unsigned ORBIT_LEN_SHADOW = 0;
   localparam int unsigned TIMING_CFG_SHADOW = 1;
   localparam int unsigned LINK_DELAY_SHADOW = 2;
@@ -735,9 +769,12 @@ package gt_regs_pkg;
   localparam int unsigned SRP_THR_SHADOW_STEP = 1;
   localparam int unsigned ZS_CFG_SHADOW = 123;
   localparam int unsigned ZS_THR_SHADOW = 124;
-  localparam int unsigned FORCE_MASK_SHADOW = 125;
+  localparam int unsigned TIME_CFG_SHADOW = 125;
+  localparam int unsigned TIME_PED_SHADOW = 126;
+  localparam int unsigned TIME_AMP_SHADOW = 127;
+  localparam int unsigned FORCE_MASK_SHADOW = 128;
   localparam int unsigned FORCE_MASK_SHADOW_STEP = 1;
-  localparam logic [156:0][15:0] SHADOW_ADDR = {
+  localparam logic [159:0][15:0] SHADOW_ADDR = {
       16'h05FC,
       16'h05F8,
       16'h05F4,
@@ -770,6 +807,9 @@ package gt_regs_pkg;
       16'h0588,
       16'h0584,
       16'h0580,
+      16'h0518,
+      16'h0514,
+      16'h0510,
       16'h0504,
       16'h0500,
       16'h037C,
@@ -896,7 +936,7 @@ package gt_regs_pkg;
       16'h002C,
       16'h0028
   };
-  localparam logic [156:0][31:0] SHADOW_MASK = {
+  localparam logic [159:0][31:0] SHADOW_MASK = {
       32'h01FFFFFF,
       32'h01FFFFFF,
       32'h01FFFFFF,
@@ -929,6 +969,9 @@ package gt_regs_pkg;
       32'h01FFFFFF,
       32'h01FFFFFF,
       32'h01FFFFFF,
+      32'h0003FFFF,
+      32'h0000FFFF,
+      32'h00FFFF03,
       32'hFFFFFFFF,
       32'h00000003,
       32'hFFFFFFFF,
@@ -1055,7 +1098,7 @@ package gt_regs_pkg;
       32'h0FFF0007,
       32'h00001FFF
   };
-  localparam logic [156:0][31:0] SHADOW_RESET = {
+  localparam logic [159:0][31:0] SHADOW_RESET = {
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1088,6 +1131,9 @@ package gt_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00FF0000,
       32'h00000000,
       32'h00000000,
       32'hFFFFFFFF,
