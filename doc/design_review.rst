@@ -152,6 +152,10 @@ The landed block was read again against the specification. These cases held for 
      - low
      - The RTL and the register description follow the specification.
      - ``l1b_smoke`` (fields 0 and 1)
+   * - An active trigger-path word upset a few cycles before the BC0-tagged crossing is copied into the pipeline before the scrubber reaches it, and the corrupted setting stays in use for up to an orbit.
+     - high
+     - Every shadowed word leaves the register block through a register that takes the last applied copy while the active parity is bad. The apply loads it together with the active copy, so no apply-to-use distance changes. A read of the active address still returns the stored copy.
+     - ``trigger_parity_copy`` (top level), ``csr_shadow`` (bad_word_held_at_port, scrub_repairs_from_applied), ``gt_csr_chk`` in every test of the unit
 
 Synthesis
 ---------

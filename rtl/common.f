@@ -1,4 +1,5 @@
 pkg/gt_pkg.sv
+pkg/gt_regs_pkg.sv
 common/gt_secded_pkg.sv
 common/gt_ram_sp.sv
 common/gt_fifo_sync.sv

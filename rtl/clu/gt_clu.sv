@@ -21,9 +21,12 @@ module gt_clu
   localparam logic [ISO_SCALE_W-1:0] IsoScaleFull = ISO_SCALE_W'(1 << ISO_FRAC_W);
 
   // register reset values of CLU_SEED and CLU_CFG
-  localparam logic [ET_W-1:0] SeedThrReset = ET_W'(256);
-  localparam logic [SHIFT_W-1:0] ShiftReset = SHIFT_W'(8);
-  localparam logic [ISO_FRAC_W-1:0] IsoFracReset = ISO_FRAC_W'(26);
+  localparam logic [ET_W-1:0] SeedThrReset =
+      gt_regs_pkg::CLU_SEED_RESET[gt_regs_pkg::CLU_SEED_VALUE_LSB+:ET_W];
+  localparam logic [SHIFT_W-1:0] ShiftReset =
+      gt_regs_pkg::CLU_CFG_RESET[gt_regs_pkg::CLU_CFG_SHIFT_LSB+:SHIFT_W];
+  localparam logic [ISO_FRAC_W-1:0] IsoFracReset =
+      gt_regs_pkg::CLU_CFG_RESET[gt_regs_pkg::CLU_CFG_ISO_FRAC_LSB+:ISO_FRAC_W];
 
   logic                                                               valid_s1_q;
   logic                                                               valid_s2_q;

@@ -1,4 +1,3 @@
-../pkg/gt_regs_pkg.sv
 gt_csr_pkg.sv
 gt_csr_apb.sv
 gt_csr_ctrl.sv

@@ -79,6 +79,7 @@ module gt_csr
   // bits outside the fields are constant zero, and some words only feed reads
   logic          [       NUM_PLAIN-1:0][DATA_W-1:0] ctrl_plain;
   logic          [    SHADOW_WORDS-1:0][DATA_W-1:0] shadow_active;
+  logic          [    SHADOW_WORDS-1:0][DATA_W-1:0] shadow_config;
   logic          [          DATA_W-1:0]             ctrl_filter_min;
   logic          [          DATA_W-1:0]             ctrl_filter_max;
   logic          [          DATA_W-1:0]             ctrl_inject;
@@ -211,7 +212,8 @@ module gt_csr
       .scrub_shadow_repair      (scrub_shadow_repair),
       .scrub_shadow_repair_index(scrub_shadow_repair_index),
       .shadow_active            (shadow_active),
-      .shadow_active_parity     (shadow_active_parity)
+      .shadow_active_parity     (shadow_active_parity),
+      .shadow_config            (shadow_config)
   );
 
   gt_csr_scrub u_scrub (
@@ -263,7 +265,7 @@ module gt_csr
 
   // timing and throttle configuration
   always_comb begin
-    orbit_len = shadow_active[ORBIT_LEN_SHADOW][ORBIT_LEN_VALUE_LSB+:ORBIT_LEN_VALUE_W];
+    orbit_len = shadow_config[ORBIT_LEN_SHADOW][ORBIT_LEN_VALUE_LSB+:ORBIT_LEN_VALUE_W];
     if (orbit_len < OrbitLenMin) begin
       orbit_len = OrbitLenMin;
     end else if (orbit_len > OrbitLenMax) begin
@@ -271,9 +273,9 @@ module gt_csr
     end
     csr_timing_cfg.orbit_len = orbit_len;
     csr_timing_cfg.capture_phase =
-        shadow_active[TIMING_CFG_SHADOW][TIMING_CFG_CAPTURE_PHASE_LSB+:TIMING_CFG_CAPTURE_PHASE_W];
+        shadow_config[TIMING_CFG_SHADOW][TIMING_CFG_CAPTURE_PHASE_LSB+:TIMING_CFG_CAPTURE_PHASE_W];
     csr_timing_cfg.bx_offset =
-        shadow_active[TIMING_CFG_SHADOW][TIMING_CFG_BX_OFFSET_LSB+:TIMING_CFG_BX_OFFSET_W];
+        shadow_config[TIMING_CFG_SHADOW][TIMING_CFG_BX_OFFSET_LSB+:TIMING_CFG_BX_OFFSET_W];
 
     csr_throttle_cfg.warn.slots = ctrl_plain[PLAIN_THROTTLE_WARN][THROTTLE_WARN_SLOTS_LSB+:
         THROTTLE_WARN_SLOTS_W];
@@ -303,7 +305,7 @@ module gt_csr
     for (int word = 0; word < LINK_DELAY_COUNT; word++) begin
       for (int position = 0; position < DelaysPerWord; position++) begin
         csr_bxa_cfg.delay[DelaysPerWord*word+position] =
-            shadow_active[LINK_DELAY_SHADOW+word*LINK_DELAY_SHADOW_STEP][DELAY_W*position+:DELAY_W];
+            shadow_config[LINK_DELAY_SHADOW+word*LINK_DELAY_SHADOW_STEP][DELAY_W*position+:DELAY_W];
       end
     end
     csr_bxa_cfg.hist_auto_align = ctrl_plain[PLAIN_HIST_CFG][HIST_CFG_AUTO_ALIGN_LSB];
@@ -321,43 +323,43 @@ module gt_csr
   always_comb begin
     for (int word = 0; word < STRIP_MAP_COUNT; word++) begin
       for (int position = 0; position < StripsPerWord; position++) begin
-        csr_tpg_cfg.strip_map[StripsPerWord*word+position] = shadow_active[STRIP_MAP_SHADOW+word*
+        csr_tpg_cfg.strip_map[StripsPerWord*word+position] = shadow_config[STRIP_MAP_SHADOW+word*
             STRIP_MAP_SHADOW_STEP][STRIP_INDEX_W*position+:STRIP_INDEX_W];
       end
     end
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
       csr_tpg_cfg.taps[tap] =
-          shadow_active[TPG_TAP_SHADOW+tap*TPG_TAP_SHADOW_STEP][TPG_TAP_VALUE_LSB+:TPG_TAP_VALUE_W];
+          shadow_config[TPG_TAP_SHADOW+tap*TPG_TAP_SHADOW_STEP][TPG_TAP_VALUE_LSB+:TPG_TAP_VALUE_W];
     end
-    csr_tpg_cfg.five_tap = shadow_active[TPG_CFG_SHADOW][TPG_CFG_FIVE_TAP_LSB];
-    csr_tpg_cfg.shift = shadow_active[TPG_CFG_SHADOW][TPG_CFG_SHIFT_LSB+:TPG_CFG_SHIFT_W];
-    csr_tpg_cfg.fg_ratio = shadow_active[TPG_CFG_SHADOW][TPG_CFG_FG_RATIO_LSB+:TPG_CFG_FG_RATIO_W];
+    csr_tpg_cfg.five_tap = shadow_config[TPG_CFG_SHADOW][TPG_CFG_FIVE_TAP_LSB];
+    csr_tpg_cfg.shift = shadow_config[TPG_CFG_SHADOW][TPG_CFG_SHIFT_LSB+:TPG_CFG_SHIFT_W];
+    csr_tpg_cfg.fg_ratio = shadow_config[TPG_CFG_SHADOW][TPG_CFG_FG_RATIO_LSB+:TPG_CFG_FG_RATIO_W];
     csr_tpg_cfg.fg_min_et =
-        shadow_active[TPG_FG_MIN_SHADOW][TPG_FG_MIN_VALUE_LSB+:TPG_FG_MIN_VALUE_W];
+        shadow_config[TPG_FG_MIN_SHADOW][TPG_FG_MIN_VALUE_LSB+:TPG_FG_MIN_VALUE_W];
     for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-      csr_tpg_cfg.segment[segment].start = shadow_active[SEGMENT_A_SHADOW+segment*
+      csr_tpg_cfg.segment[segment].start = shadow_config[SEGMENT_A_SHADOW+segment*
           SEGMENT_A_SHADOW_STEP][SEGMENT_A_START_LSB+:SEGMENT_A_START_W];
-      csr_tpg_cfg.segment[segment].base = shadow_active[SEGMENT_A_SHADOW+segment*
+      csr_tpg_cfg.segment[segment].base = shadow_config[SEGMENT_A_SHADOW+segment*
           SEGMENT_A_SHADOW_STEP][SEGMENT_A_BASE_LSB+:SEGMENT_A_BASE_W];
-      csr_tpg_cfg.segment[segment].slope = shadow_active[SEGMENT_B_SHADOW+segment*
+      csr_tpg_cfg.segment[segment].slope = shadow_config[SEGMENT_B_SHADOW+segment*
           SEGMENT_B_SHADOW_STEP][SEGMENT_B_SLOPE_LSB+:SEGMENT_B_SLOPE_W];
     end
   end
 
   // total energy, cluster finder and selective readout
   always_comb begin
-    csr_tet_cfg.offset = shadow_active[TET_OFFSET_SHADOW][TET_OFFSET_VALUE_LSB+:TET_OFFSET_VALUE_W];
-    csr_tet_cfg.window_min = shadow_active[TET_MIN_SHADOW][TET_MIN_VALUE_LSB+:TET_MIN_VALUE_W];
-    csr_tet_cfg.window_max = shadow_active[TET_MAX_SHADOW][TET_MAX_VALUE_LSB+:TET_MAX_VALUE_W];
+    csr_tet_cfg.offset = shadow_config[TET_OFFSET_SHADOW][TET_OFFSET_VALUE_LSB+:TET_OFFSET_VALUE_W];
+    csr_tet_cfg.window_min = shadow_config[TET_MIN_SHADOW][TET_MIN_VALUE_LSB+:TET_MIN_VALUE_W];
+    csr_tet_cfg.window_max = shadow_config[TET_MAX_SHADOW][TET_MAX_VALUE_LSB+:TET_MAX_VALUE_W];
 
-    csr_clu_cfg.seed_thr = shadow_active[CLU_SEED_SHADOW][CLU_SEED_VALUE_LSB+:CLU_SEED_VALUE_W];
-    csr_clu_cfg.shift = shadow_active[CLU_CFG_SHADOW][CLU_CFG_SHIFT_LSB+:CLU_CFG_SHIFT_W];
-    csr_clu_cfg.iso_frac = shadow_active[CLU_CFG_SHADOW][CLU_CFG_ISO_FRAC_LSB+:CLU_CFG_ISO_FRAC_W];
+    csr_clu_cfg.seed_thr = shadow_config[CLU_SEED_SHADOW][CLU_SEED_VALUE_LSB+:CLU_SEED_VALUE_W];
+    csr_clu_cfg.shift = shadow_config[CLU_CFG_SHADOW][CLU_CFG_SHIFT_LSB+:CLU_CFG_SHIFT_W];
+    csr_clu_cfg.iso_frac = shadow_config[CLU_CFG_SHADOW][CLU_CFG_ISO_FRAC_LSB+:CLU_CFG_ISO_FRAC_W];
 
     for (int tower = 0; tower < NUM_TOWERS; tower++) begin
-      csr_srp_cfg.low_thr[tower] = shadow_active[SRP_THR_SHADOW+tower*SRP_THR_SHADOW_STEP][
+      csr_srp_cfg.low_thr[tower] = shadow_config[SRP_THR_SHADOW+tower*SRP_THR_SHADOW_STEP][
           SRP_THR_LOW_LSB+:SRP_THR_LOW_W];
-      csr_srp_cfg.high_thr[tower] = shadow_active[SRP_THR_SHADOW+tower*SRP_THR_SHADOW_STEP][
+      csr_srp_cfg.high_thr[tower] = shadow_config[SRP_THR_SHADOW+tower*SRP_THR_SHADOW_STEP][
           SRP_THR_HIGH_LSB+:SRP_THR_HIGH_W];
     end
     csr_srp_cfg.halo_deadline =
@@ -370,11 +372,11 @@ module gt_csr
   always_comb begin
     csr_readout_cfg.latency =
         ctrl_plain[PLAIN_L1B_LATENCY][L1B_LATENCY_VALUE_LSB+:L1B_LATENCY_VALUE_W];
-    csr_readout_cfg.zs_mode = shadow_active[ZS_CFG_SHADOW][ZS_CFG_MODE_LSB+:ZS_CFG_MODE_W];
-    csr_readout_cfg.zs_normal = shadow_active[ZS_THR_SHADOW][ZS_THR_NORMAL_LSB+:ZS_THR_NORMAL_W];
-    csr_readout_cfg.zs_minimal = shadow_active[ZS_THR_SHADOW][ZS_THR_MINIMAL_LSB+:ZS_THR_MINIMAL_W];
+    csr_readout_cfg.zs_mode = shadow_config[ZS_CFG_SHADOW][ZS_CFG_MODE_LSB+:ZS_CFG_MODE_W];
+    csr_readout_cfg.zs_normal = shadow_config[ZS_THR_SHADOW][ZS_THR_NORMAL_LSB+:ZS_THR_NORMAL_W];
+    csr_readout_cfg.zs_minimal = shadow_config[ZS_THR_SHADOW][ZS_THR_MINIMAL_LSB+:ZS_THR_MINIMAL_W];
     for (int link = 0; link < NUM_LINKS; link++) begin
-      csr_readout_cfg.force_mask[link] = shadow_active[FORCE_MASK_SHADOW+link*
+      csr_readout_cfg.force_mask[link] = shadow_config[FORCE_MASK_SHADOW+link*
           FORCE_MASK_SHADOW_STEP][FORCE_MASK_MASK_LSB+:FORCE_MASK_MASK_W];
     end
     csr_readout_cfg.timeout =
@@ -386,6 +388,17 @@ module gt_csr
         ctrl_plain[PLAIN_FILTER_PEDESTAL][FILTER_PEDESTAL_VALUE_LSB+:FILTER_PEDESTAL_VALUE_W];
     csr_readout_cfg.filter_thr_loss =
         ctrl_plain[PLAIN_FILTER_THR_LOSS][FILTER_THR_LOSS_VALUE_LSB+:FILTER_THR_LOSS_VALUE_W];
+
+    csr_readout_cfg.time_cfg.mode =
+        gt_time_mode_e'(shadow_config[TIME_CFG_SHADOW][TIME_CFG_MODE_LSB+:TIME_CFG_MODE_W]);
+    csr_readout_cfg.time_cfg.window_low =
+        shadow_config[TIME_CFG_SHADOW][TIME_CFG_TLO_LSB+:TIME_CFG_TLO_W];
+    csr_readout_cfg.time_cfg.window_high =
+        shadow_config[TIME_CFG_SHADOW][TIME_CFG_THI_LSB+:TIME_CFG_THI_W];
+    csr_readout_cfg.time_cfg.pedestal =
+        shadow_config[TIME_PED_SHADOW][TIME_PED_PEDESTAL_LSB+:TIME_PED_PEDESTAL_W];
+    csr_readout_cfg.time_cfg.amp_min =
+        shadow_config[TIME_AMP_SHADOW][TIME_AMP_MIN_LSB+:TIME_AMP_MIN_W];
   end
 
   // error injection for the units

@@ -27,7 +27,8 @@ module gt_csr_counters
   localparam int unsigned RlWords = 4 * NUM_LINKS;
   localparam int unsigned SingleWords = 8;
   localparam int unsigned Single = TlWords + RlWords + NUM_HALO_PORTS;
-  localparam int unsigned NumWords = Single + SingleWords;
+  localparam int unsigned Listed = Single + SingleWords;
+  localparam int unsigned NumWords = Listed + NUM_LINKS;
 
   logic           [     NUM_LINKS-1:0]                           bad_frame_q;
   logic           [     NUM_LINKS-1:0]                           lock_lost_q;
@@ -43,6 +44,7 @@ module gt_csr_counters
   logic           [     NUM_LINKS-1:0][COUNT_W-1:0]              lock_losses_q;
   logic           [     NUM_LINKS-1:0][COUNT_W-1:0]              mismatches_q;
   logic           [     NUM_LINKS-1:0][        7:0][COUNT_W-1:0] rl_count_q;
+  logic           [     NUM_LINKS-1:0][COUNT_W-1:0]              listed_count_q;
   logic           [NUM_HALO_PORTS-1:0][COUNT_W-1:0]              halo_count_q;
   logic           [               6:0][COUNT_W-1:0]              single_count_q;
   logic           [               6:0]                           single_event;
@@ -79,8 +81,10 @@ module gt_csr_counters
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     localparam int unsigned Tl = 2 * link;
     localparam int unsigned Rl = TlWords + 4 * link;
+    localparam int unsigned ListedWord = Listed + link;
 
-    logic [7:0] rl_event;
+    logic [      7:0] rl_event;
+    logic [COUNT_W:0] listed_sum;
 
     assign rl_event = {
       rl_events_q[link].derand_double,
@@ -135,10 +139,25 @@ module gt_csr_counters
       end
     end
 
+    // late channels, added and held at the top value
+    assign listed_sum = {1'b0, listed_count_q[link]} + (COUNT_W + 1)'(rl_events_q[link].listed);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        listed_count_q[link] <= '0;
+      end else if (ctrl_counter_clear) begin
+        listed_count_q[link] <= '0;
+      end else if (rl_events_q[link].listed != '0) begin
+        listed_count_q[link] <= listed_sum[COUNT_W] ? '1 : listed_sum[COUNT_W-1:0];
+      end
+    end
+
+    assign word_addr[ListedWord] = RL_COUNT_E_ADDR + ADDR_W'(link * RL_COUNT_E_STRIDE);
+
     // register words
-    assign word_addr[Tl]   = TL_COUNT_A_ADDR + ADDR_W'(link * TL_COUNT_A_STRIDE);
+    assign word_addr[Tl] = TL_COUNT_A_ADDR + ADDR_W'(link * TL_COUNT_A_STRIDE);
     assign word_addr[Tl+1] = TL_COUNT_B_ADDR + ADDR_W'(link * TL_COUNT_B_STRIDE);
-    assign word_addr[Rl]   = RL_COUNT_A_ADDR + ADDR_W'(link * RL_COUNT_A_STRIDE);
+    assign word_addr[Rl] = RL_COUNT_A_ADDR + ADDR_W'(link * RL_COUNT_A_STRIDE);
     assign word_addr[Rl+1] = RL_COUNT_B_ADDR + ADDR_W'(link * RL_COUNT_B_STRIDE);
     assign word_addr[Rl+2] = RL_COUNT_C_ADDR + ADDR_W'(link * RL_COUNT_C_STRIDE);
     assign word_addr[Rl+3] = RL_COUNT_D_ADDR + ADDR_W'(link * RL_COUNT_D_STRIDE);
@@ -164,6 +183,8 @@ module gt_csr_counters
           rl_count_q[link][6];
       word_data[Rl+3][RL_COUNT_D_DERAND_DOUBLE_LSB+:RL_COUNT_D_DERAND_DOUBLE_W] =
           rl_count_q[link][7];
+      word_data[ListedWord] = '0;
+      word_data[ListedWord][RL_COUNT_E_LISTED_LSB+:RL_COUNT_E_LISTED_W] = listed_count_q[link];
     end
   end
 

@@ -22,7 +22,9 @@ module gt_csr_shadow
     input  logic          [  SHADOW_INDEX_W-1:0]             scrub_shadow_repair_index,
     // active copies
     output logic          [    SHADOW_WORDS-1:0][DATA_W-1:0] shadow_active,
-    output logic          [    SHADOW_WORDS-1:0]             shadow_active_parity
+    output logic          [    SHADOW_WORDS-1:0]             shadow_active_parity,
+    // words for the logic
+    output logic          [    SHADOW_WORDS-1:0][DATA_W-1:0] shadow_config
 );
 
   localparam int unsigned BitIndexW = $clog2(DATA_W);
@@ -68,6 +70,8 @@ module gt_csr_shadow
     logic [DATA_W-1:0] active_d;
     logic              parity_d;
     logic              active_load;
+    logic              active_bad;
+    logic [DATA_W-1:0] config_d;
 
     // staging, auto-align first and software on top
     assign write_hit = apb_shadow_write.valid && apb_shadow_write.addr == SHADOW_ADDR[word];
@@ -136,6 +140,29 @@ module gt_csr_shadow
       end else if (active_load) begin
         shadow_active[word] <= active_d;
         shadow_active_parity[word] <= parity_d;
+      end
+    end
+
+    // The logic takes the last applied copy while the active parity is bad,
+    // so no unit sees an upset. The apply loads this register together with
+    // the active copy, so it adds no cycle before any use.
+    assign active_bad = ^{shadow_active[word], shadow_active_parity[word]};
+
+    always_comb begin
+      if (tcd_shadow_apply) begin
+        config_d = staging_q[word];
+      end else if (active_bad) begin
+        config_d = applied_q[word];
+      end else begin
+        config_d = shadow_active[word];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_config[word] <= Reset;
+      end else begin
+        shadow_config[word] <= config_d & Mask;
       end
     end
 

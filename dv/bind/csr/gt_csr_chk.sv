@@ -18,6 +18,8 @@ module gt_csr_chk
     input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] staging,
     input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] applied,
     input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] active,
+    input logic [  SHADOW_WORDS-1:0]             active_parity,
+    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] config_word,
     input logic                                  repair,
     input logic [SHADOW_INDEX_W-1:0]             repair_index,
     input logic [SHADOW_INDEX_W-1:0]             scrub_index
@@ -109,29 +111,42 @@ module gt_csr_chk
       repair_check_q |-> active[repair_index_q] == repair_expected_q)
   else $error("repair did not reload the last applied copy");
 
+  // words for the logic never carry an upset active copy
+  for (genvar word = 0; word < SHADOW_WORDS; word++) begin : g_word
+    logic active_bad;
+    assign active_bad = ^{active[word], active_parity[word]};
+
+    config_while_bad_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_bad |-> config_word[word] == applied[word])
+    else $error("word %0d left the unit unapplied with bad parity", word);
+  end
+
   scrub_index_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_index < SHADOW_INDEX_W'(SHADOW_WORDS));
 
 endmodule
 
 bind gt_csr gt_csr_chk u_gt_csr_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .psel        (psel),
-    .penable     (penable),
-    .pwrite      (pwrite),
-    .paddr       (paddr),
-    .prdata      (prdata),
-    .pready      (pready),
-    .pslverr     (pslverr),
-    .irq_o       (irq_o),
-    .write_valid (apb_regs_write.valid),
-    .apply       (tcd_shadow_apply),
-    .inject_hit  (u_shadow.inject_hit_q),
-    .staging     (u_shadow.staging_q),
-    .applied     (u_shadow.applied_q),
-    .active      (shadow_active),
-    .repair      (scrub_shadow_repair),
-    .repair_index(scrub_shadow_repair_index),
-    .scrub_index (u_scrub.index_s0_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq_o        (irq_o),
+    .write_valid  (apb_regs_write.valid),
+    .apply        (tcd_shadow_apply),
+    .inject_hit   (u_shadow.inject_hit_q),
+    .staging      (u_shadow.staging_q),
+    .applied      (u_shadow.applied_q),
+    .active       (shadow_active),
+    .active_parity(shadow_active_parity),
+    .config_word  (shadow_config),
+    .repair       (scrub_shadow_repair),
+    .repair_index (scrub_shadow_repair_index),
+    .scrub_index  (u_scrub.index_s0_q)
 );

@@ -116,15 +116,19 @@ SEGMENT = layout([("start", 16, 1), ("base", 8, 1), ("slope", 12, 1)])
 TET_CFG = layout([("offset", 22, 1), ("window_min", 21, 1), ("window_max", 21, 1)])
 SRP_CFG = layout([("low_thr", 16, NUM_TOWERS), ("high_thr", 16, NUM_TOWERS),
                   ("halo_deadline", 4, 1), ("halo_enable", 8, 1)])
+TIME_CFG = layout([("mode", 2, 1), ("window_low", 8, 1), ("window_high", 8, 1),
+                   ("pedestal", 16, 1), ("amp_min", 18, 1)])
 READOUT_CFG = layout([("latency", 10, 1), ("zs_mode", 2, 1), ("zs_normal", 16, 1),
                       ("zs_minimal", 16, 1), ("force_mask", 25, NUM_LINKS), ("timeout", 8, 1),
                       ("filter_enable", 1, 1), ("filter_min", 28, 1), ("filter_max", 28, 1),
-                      ("filter_pedestal", 16, 1), ("filter_thr_loss", 16, 1)])
+                      ("filter_pedestal", 16, 1), ("filter_thr_loss", 16, 1),
+                      ("time_cfg", 52, 1)])
 INJECT = layout([("target", 3, 1), ("link", 5, 1), ("bit_a", 7, 1), ("bit_b", 7, 1)])
 TL_EVENTS = layout([("bad_frame", 1, 1), ("lock_lost", 1, 1), ("mismatch", 1, 1)])
 RL_EVENTS = layout([("crc", 1, 1), ("length", 1, 1), ("timeout", 1, 1), ("missing", 1, 1),
                     ("header_mismatch", 1, 1), ("stray_word", 1, 1), ("derand_single", 1, 1),
-                    ("derand_double", 1, 1)])
+                    ("derand_double", 1, 1), ("listed", 5, 1)])
+RL_EVENTS_W = 13
 L1B_EVENTS = layout([("ecc_single", 1, 1), ("ecc_double", 1, 1), ("stale", 1, 1),
                      ("empty_event", 1, 1), ("lost_event", 1, 1), ("run_merge", 1, 1)])
 HIST_STATUS = layout([("busy", 1, 1), ("done", 1, 1), ("applied", 1, 1), ("no_gap", 1, NUM_LINKS),

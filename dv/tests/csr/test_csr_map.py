@@ -86,7 +86,8 @@ def unmapped_addresses(env):
     mapped = {a for r in env.regs.values() for a in r.addrs}
     mapped |= {a + ACTIVE_OFFSET for r in env.regs.values() if r.shadow for a in r.addrs}
     picks = [0x003C, 0x004C, 0x0074, 0x00A0, 0x00FC, 0x0120, 0x0208 - 4 + 0x80, 0x0298,
-             0x0428, 0x050C, 0x061C, 0x0708, 0x1200 + 0x100, 0x1320, 0x1FFC, 0x4000, 0x7FFC,
+             0x0428, 0x050C, 0x051C, 0x061C, 0x0708, 0x1320, 0x13FC, 0x1480, 0x1FFC, 0x4000,
+             0x7FFC, 0x851C, 0x9400,
              0x8000, 0x8004, 0x8030, 0x9000, 0xA000, 0xFFFC]
     picks = [a for a in picks if a not in mapped]
     rng = env.random
@@ -234,3 +235,47 @@ async def reset_mid_transfer(dut):
     dut.penable.value = 0
     dut.pwrite.value = 0
     assert await env.read(scratch) == 0x600DCAFE
+
+
+# channel-timing registers as the specification places them: (address, field bits, reset)
+TIMING_REGISTERS = {
+    "TIME_CFG": (0x0510, {"MODE": (0, 2, 0), "TLO": (8, 8, 0), "THI": (16, 8, 255)}),
+    "TIME_PED": (0x0514, {"PEDESTAL": (0, 16, 0)}),
+    "TIME_AMP": (0x0518, {"MIN": (0, 18, 0)}),
+}
+LISTED_BASE = 0x1400
+
+
+@cocotb.test(timeout_time=80, timeout_unit="us")
+async def channel_timing_registers(dut):
+    """TIME_CFG, TIME_PED and TIME_AMP are shadowed with their fields and resets, and
+    RL_COUNT_E is a read-only word per readout link."""
+    env = Env(dut)
+    await env.start()
+    rng = env.random
+    staged = {}
+    for name, (addr, fields) in TIMING_REGISTERS.items():
+        assert env.addr(name) == addr, f"{name} at 0x{env.addr(name):04X}"
+        mask = sum(((1 << width) - 1) << lsb for lsb, width, _ in fields.values())
+        reset = sum(value << lsb for lsb, _, value in fields.values())
+        assert await env.read(addr) == reset, name
+        assert await env.read(addr + ACTIVE_OFFSET) == reset, f"{name} active"
+        data = rng.getrandbits(32) | 0xFF000000
+        await env.write(addr, data)
+        staged[addr] = data & mask
+        assert await env.read(addr) == data & mask, f"{name} keeps bits outside its fields"
+        await env.write(addr + ACTIVE_OFFSET, 0, error=True)
+        assert await env.read(addr + ACTIVE_OFFSET) == reset, f"{name} applied before BC0"
+    await env.apply()
+    for addr, value in staged.items():
+        assert await env.read(addr + ACTIVE_OFFSET) == value, f"0x{addr:04X} not applied"
+
+    for link in range(32):
+        addr = LISTED_BASE + 4 * link
+        assert env.addr("RL_COUNT_E", link) == addr
+        assert await env.read(addr) == 0, f"RL_COUNT_E{link} reset"
+        await env.write(addr, 0xFFFF, error=True)
+        assert await env.read(addr) == 0, f"RL_COUNT_E{link} written"
+    counters = {a for n in ("RL_COUNT_A", "RL_COUNT_B", "RL_COUNT_C", "RL_COUNT_D")
+                for a in env.reg(n).addrs}
+    assert not counters & set(env.reg("RL_COUNT_E").addrs)

@@ -4,8 +4,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from csr_env import (ACTIVE_OFFSET, BROADCAST_BC0, BXA_CFG, INJECT, READOUT_CFG, SEGMENT,
-                     SRP_CFG, TET_CFG, THROTTLE_CFG, THROTTLE_LEVEL, TIMING, TIMING_CFG, TPG_CFG,
-                     Env, layout, member)
+                     SRP_CFG, TET_CFG, THROTTLE_CFG, THROTTLE_LEVEL, TIME_CFG, TIMING, TIMING_CFG,
+                     TPG_CFG, Env, layout, member)
 
 LEVEL = layout(THROTTLE_LEVEL)
 INJECT_CONFIG = 4
@@ -102,7 +102,11 @@ def expected_ports(model):
         force_mask=[f("FORCE_MASK", "MASK", link) for link in range(32)],
         timeout=f("RIN_TIMEOUT", "VALUE"), filter_enable=f("FILTER_CFG", "ENABLE"),
         filter_min=f("FILTER_MIN", "VALUE"), filter_max=f("FILTER_MAX", "VALUE"),
-        filter_pedestal=f("FILTER_PEDESTAL", "VALUE"), filter_thr_loss=f("FILTER_THR_LOSS", "VALUE")))
+        filter_pedestal=f("FILTER_PEDESTAL", "VALUE"), filter_thr_loss=f("FILTER_THR_LOSS", "VALUE"),
+        time_cfg=pack(TIME_CFG, dict(
+            mode=f("TIME_CFG", "MODE"), window_low=f("TIME_CFG", "TLO"),
+            window_high=f("TIME_CFG", "THI"), pedestal=f("TIME_PED", "PEDESTAL"),
+            amp_min=f("TIME_AMP", "MIN")))))
     return ports
 
 
@@ -117,7 +121,8 @@ CONFIG_REGISTERS = [r for r in ("ORBIT_LEN", "TIMING_CFG", "LRX_CFG", "LINK_DELA
                                 "HIST_GAP", "TPG_CFG", "TPG_FG_MIN", "TPG_TAP", "STRIP_MAP",
                                 "SEGMENT_A", "SEGMENT_B", "TET_OFFSET", "TET_MIN", "TET_MAX",
                                 "SRP_CFG", "SRP_THR", "L1B_LATENCY", "THROTTLE_WARN",
-                                "THROTTLE_BUSY", "THROTTLE_HYST", "ZS_CFG", "ZS_THR", "RIN_TIMEOUT", "FORCE_MASK",
+                                "THROTTLE_BUSY", "THROTTLE_HYST", "ZS_CFG", "ZS_THR", "TIME_CFG",
+                                "TIME_PED", "TIME_AMP", "RIN_TIMEOUT", "FORCE_MASK",
                                 "FILTER_CFG", "FILTER_MIN_STAGE", "FILTER_MAX_STAGE",
                                 "FILTER_PEDESTAL", "FILTER_THR_LOSS")]
 
@@ -274,12 +279,7 @@ async def scrub_repairs_from_applied(dut):
     watcher = cocotb.start_soon(watch(env, "csr_tet_cfg", TET_CFG, "window_min", 400))
     await inject(env, "TET_MIN", 0, 5)
     seen = await watcher
-    assert 0x0001F00F ^ (1 << 5) in seen, "injected bit never reached the port"
-    assert 0x00000777 not in seen, "staged value used"
-    flipped = [i for i, v in enumerate(seen) if v != 0x0001F00F]
-    assert flipped and flipped == list(range(flipped[0], flipped[-1] + 1))
-    assert len(flipped) <= 160, f"repair took {len(flipped)} cycles"
-    assert seen[-1] == 0x0001F00F
+    assert set(seen) == {0x0001F00F}, "the port left the last applied value"
     assert await env.read(tet_min + ACTIVE_OFFSET) == 0x0001F00F
     assert await env.read(tet_min) == 0x00000777
     status = await env.read(parity.addrs[0])
@@ -304,7 +304,7 @@ async def scrub_repairs_from_applied(dut):
     watcher = cocotb.start_soon(watch(env, "csr_srp_cfg", SRP_CFG, "high_thr", 400, 9))
     await inject(env, "SRP_THR", 9, 20, active_form=True)
     seen = await watcher
-    assert 0xFFFF ^ (1 << 4) in seen and 0x0001 not in seen and seen[-1] == 0xFFFF
+    assert set(seen) == {0xFFFF}, "the port left the reset value"
     assert await env.read(thr.addrs[9] + ACTIVE_OFFSET) == thr.resets[9]
     status = await env.read(parity.addrs[0])
     assert parity.field_value(status, "COUNT") == 2
@@ -324,13 +324,95 @@ async def scrub_repairs_from_applied(dut):
     watcher = cocotb.start_soon(watch(env, "csr_tpg_cfg", TPG_CFG, "strip_map", 400, 31))
     await inject(env, "STRIP_MAP", 7, 31)
     seen = await watcher
-    assert 0x11 ^ 0x80 in seen and seen[-1] == 0x11
+    assert set(seen) == {0x11}, "the port left the last applied strip"
 
     # the count clears with the error counters, the address stays
     await env.command("COUNTER_CLEAR")
     status = await env.read(parity.addrs[0])
     assert parity.field_value(status, "COUNT") == 0
     assert parity.field_value(status, "LAST_ADDR") == strips.addrs[7]
+
+
+async def inject_behind_scrub(env, name, index, bit):
+    """Flip an active bit just after the scrubber has passed the word, so it stays bad for
+    most of a scrub round."""
+    dut = env.dut
+    addr = env.addr(name, index)
+    order = [word_addr for _, _, word_addr in env.shadow_words()]
+    after = (order.index(addr) + 1) % len(order)
+    await env.write_reg("INJECT_ADDR", addr)
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.u_scrub.index_s0_q.value) == after:
+            break
+    reg = env.reg("INJECT")
+    await env.write_reg("INJECT", reg.place("TARGET", INJECT_CONFIG) | reg.place("BIT_A", bit))
+
+
+async def watch_ports(env, model, cycles, changes=None):
+    """Compare every configuration port with the model each cycle; changes maps a cycle to a
+    model update made before that cycle is compared."""
+    expected = expected_ports(model)
+    for cycle in range(cycles):
+        if changes and cycle in changes:
+            changes[cycle]()
+            expected = expected_ports(model)
+        await FallingEdge(env.dut.clk)
+        for name, value in expected.items():
+            seen = int(getattr(env.csr, name).value)
+            assert seen == value, f"cycle {cycle}: {name} 0x{seen:X}, expected 0x{value:X}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def bad_word_held_at_port(dut):
+    """While an active word has bad parity, the ports carry its last applied value and a read
+    of the active address returns the stored copy, until the scrubber repairs it."""
+    env = Env(dut)
+    await env.start()
+    model = Model(env)
+    parity = env.reg("PARITY_STATUS")
+    rng = env.random
+    await write_all(env, model, 128)
+    await env.apply()
+    model.apply()
+
+    # one word of each kind of consumer, trigger path and readout path
+    cases = [("TET_MIN", 0, 3), ("LINK_DELAY", 2, 30), ("SRP_THR", 17, 16), ("ZS_THR", 0, 9),
+             ("TIME_CFG", 0, 18), ("TIME_AMP", 0, 17), ("FORCE_MASK", 31, 24), ("ORBIT_LEN", 0, 6)]
+    for count, (name, index, bit) in enumerate(cases, start=1):
+        reg = env.reg(name)
+        addr = reg.addrs[index]
+        applied = model.active[addr]
+        staged = rng.getrandbits(32) & reg.mask
+        await env.write(addr, staged)
+        model.write(reg, index, staged)
+        await inject_behind_scrub(env, name, index, bit)
+        stored = await env.read(addr + ACTIVE_OFFSET)
+        assert stored == applied ^ (1 << bit), f"{name}: active read 0x{stored:08X}"
+        await watch_ports(env, model, 200)
+        assert await env.read(addr + ACTIVE_OFFSET) == applied, f"{name} not repaired"
+        assert await env.read(addr) == staged
+        status = await env.read(parity.addrs[0])
+        assert parity.field_value(status, "COUNT") == count
+        assert parity.field_value(status, "LAST_ADDR") == addr
+
+    # an upset just before the apply: the staged value takes over at the apply
+    reg = env.reg("TET_MAX")
+    addr = reg.addrs[0]
+    await env.write(addr, 0x00012345)
+    model.write(reg, 0, 0x00012345)
+    await inject_behind_scrub(env, "TET_MAX", 0, 0)
+    assert await env.read(addr + ACTIVE_OFFSET) == model.active[addr] ^ 1
+    await watch_ports(env, model, 6)
+    dut.tcd_csr_apply.value = 1
+    await FallingEdge(dut.clk)
+    dut.tcd_csr_apply.value = 0
+    model.apply()
+    for name, value in expected_ports(model).items():
+        seen = int(getattr(env.csr, name).value)
+        assert seen == value, f"after the apply: {name} 0x{seen:X}, expected 0x{value:X}"
+    await watch_ports(env, model, 200)
+    assert await env.read(addr + ACTIVE_OFFSET) == 0x00012345
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")

@@ -3,7 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from csr_env import HIST_STATUS, L1B_EVENTS, OOS_CAUSE, RL_EVENTS, TIMING, TL_EVENTS, Env
+from csr_env import (HIST_STATUS, L1B_EVENTS, OOS_CAUSE, RL_EVENTS, RL_EVENTS_W, TIMING, TL_EVENTS,
+                     Env)
 
 NUM_LINKS = 32
 THROTTLE_FULL = 3
@@ -16,6 +17,8 @@ RL_FIELDS = {"crc": ("RL_COUNT_A", "CRC"), "length": ("RL_COUNT_A", "LENGTH"),
              "stray_word": ("RL_COUNT_C", "STRAY_WORDS"),
              "derand_single": ("RL_COUNT_D", "DERAND_SINGLE"),
              "derand_double": ("RL_COUNT_D", "DERAND_DOUBLE")}
+# late channels of a slot, 0 to 25
+MAX_LISTED = 25
 SINGLE_FIELDS = {"ecc_single": "L1B_ECC_SINGLE", "ecc_double": "L1B_ECC_DOUBLE",
                  "stale": "L1B_STALE", "empty_event": "EMPTY_COUNT", "lost_event": "LOST_COUNT",
                  "run_merge": "RUN_MERGES"}
@@ -34,6 +37,7 @@ class Events:
         self.tl = {name: [0] * NUM_LINKS for name in ("bad_frame", "lock_lost")}
         self.mismatch = [0] * NUM_LINKS
         self.rl = {name: [0] * NUM_LINKS for name in RL_NAMES}
+        self.listed = [0] * NUM_LINKS
         self.halo = [0] * 8
         self.single = {name: 0 for name in SINGLE_FIELDS}
         self.reject = 0
@@ -54,8 +58,12 @@ class Events:
                     self.mismatch[link] += 1
                 for name in RL_NAMES:
                     if rng.random() < probability:
-                        rl |= bit(RL_EVENTS, name) << (8 * link)
+                        rl |= bit(RL_EVENTS, name) << (RL_EVENTS_W * link)
                         self.rl[name][link] += 1
+                if rng.random() < probability:
+                    listed = rng.choice([1, 2, MAX_LISTED, rng.randrange(MAX_LISTED + 1)])
+                    rl |= listed << (RL_EVENTS["listed"][0] + RL_EVENTS_W * link)
+                    self.listed[link] += listed
             for port in range(8):
                 if rng.random() < probability:
                     halo |= 1 << port
@@ -100,6 +108,9 @@ class Events:
                     words[reg_name] = await env.read(reg.addrs[link])
                 value = reg.field_value(words[reg_name], field)
                 assert value == expect(self.rl[name][link]), f"link {link} {name}: {value}"
+            reg = env.reg("RL_COUNT_E")
+            value = reg.field_value(await env.read(reg.addrs[link]), "LISTED")
+            assert value == expect(self.listed[link]), f"link {link} listed: {value}"
         for port in range(8):
             reg = env.reg("HALO_COUNT")
             assert await env.read(reg.addrs[port]) == expect(self.halo[port]), f"halo port {port}"
@@ -130,7 +141,8 @@ async def counters_saturate(dut):
     await RisingEdge(dut.clk)
     dut.bxa_csr_mismatch.value = 1 << 5
     dut.lrx_csr_events.value = bit(TL_EVENTS, "bad_frame") << (3 * 30)
-    dut.rin_csr_events.value = 0xFF << (8 * 9)
+    flags = sum(bit(RL_EVENTS, name) for name in RL_NAMES)
+    dut.rin_csr_events.value = (flags | MAX_LISTED) << (RL_EVENTS_W * 9)
     dut.srp_csr_halo_missing.value = 1 << 2
     dut.l1b_csr_events.value = (1 << 6) - 1
     dut.evb_csr_reject.value = 1
@@ -144,6 +156,8 @@ async def counters_saturate(dut):
     assert await env.read(env.addr("TL_COUNT_A", 30)) == 0xFFFF
     for name in ("RL_COUNT_A", "RL_COUNT_B", "RL_COUNT_C", "RL_COUNT_D"):
         assert await env.read(env.addr(name, 9)) == 0xFFFFFFFF, name
+    assert await env.read(env.addr("RL_COUNT_E", 9)) == 0xFFFF
+    assert await env.read(env.addr("RL_COUNT_E", 8)) == 0
     assert await env.read(env.addr("HALO_COUNT", 2)) == 0xFFFF
     for name in list(SINGLE_FIELDS.values()) + ["REJECT_COUNT"]:
         assert await env.read_reg(name) == 0xFFFF, name
@@ -259,7 +273,7 @@ async def sticky_bits_and_interrupt(dut):
         ("LOCK_LOST", dut.lrx_csr_events, bit(TL_EVENTS, "lock_lost") << (3 * 17)),
         ("ECC_DOUBLE", dut.l1b_csr_events, bit(L1B_EVENTS, "ecc_double")),
         ("HALO_MISSING", dut.srp_csr_halo_missing, 1 << 6),
-        ("READOUT_ERROR", dut.rin_csr_events, bit(RL_EVENTS, "timeout") << (8 * 3)),
+        ("READOUT_ERROR", dut.rin_csr_events, bit(RL_EVENTS, "timeout") << (RL_EVENTS_W * 3)),
         ("HIST_DONE", dut.bxa_csr_hist_status, bit(HIST_STATUS, "done")),
         ("FULL", dut.l1b_csr_events, bit(L1B_EVENTS, "lost_event")),
         ("RUN_MERGE", dut.l1b_csr_events, bit(L1B_EVENTS, "run_merge")),
@@ -280,7 +294,9 @@ async def sticky_bits_and_interrupt(dut):
         await env.write_reg("IRQ_MASK", 0)
 
     # events that do not raise an interrupt
-    for signal, value in ((dut.rin_csr_events, 0x0F << (8 * 4)),
+    quiet = sum(bit(RL_EVENTS, name) for name in ("header_mismatch", "stray_word",
+                                                   "derand_single", "derand_double"))
+    for signal, value in ((dut.rin_csr_events, (quiet | MAX_LISTED) << (RL_EVENTS_W * 4)),
                           (dut.l1b_csr_events, bit(L1B_EVENTS, "ecc_single")),
                           (dut.lrx_csr_events, bit(TL_EVENTS, "bad_frame"))):
         await env.pulse(signal, value)
@@ -351,3 +367,60 @@ async def event_wins_over_clear(dut):
     assert await clear_with_event(irq.addrs[0]) == irq.place("HALO_MISSING", 1), "interrupt lost"
     await env.write(reg.addrs[0], 0xFF)
     assert await env.read(reg.addrs[0]) == 0
+
+
+async def listed_near_clear(env, link, listed, offset):
+    """Pulse a late-channel count on a link in the cycle of the counter clear plus offset cycles.
+    The inputs are registered once, so a pulse in the wait state meets the clear."""
+    dut = env.dut
+    env.apb.write_nowait(env.addr("CMD"), env.reg("CMD").place("COUNTER_CLEAR", 1))
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.psel.value) and int(dut.penable.value):
+            break
+    for _ in range(offset):
+        await FallingEdge(dut.clk)
+    dut.rin_csr_events.value = listed << (RL_EVENTS["listed"][0] + RL_EVENTS_W * link)
+    await FallingEdge(dut.clk)
+    dut.rin_csr_events.value = 0
+    await env.apb.wait()
+    await env.cycles(3)
+    reg = env.reg("RL_COUNT_E")
+    return reg.field_value(await env.read(reg.addrs[link]), "LISTED")
+
+
+@cocotb.test(timeout_time=690, timeout_unit="us")
+async def listed_sum_saturates_and_clears(dut):
+    """RL_COUNT_E adds the late channels of each pulse, holds at 0xFFFF, and a clear in the
+    cycle of a pulse leaves it at zero."""
+    env = Env(dut)
+    await env.start()
+    reg = env.reg("RL_COUNT_E")
+    shift = RL_EVENTS["listed"][0]
+
+    # 2,621 pulses of 25 reach 65,525, and the next one would pass the top
+    await RisingEdge(dut.clk)
+    dut.rin_csr_events.value = (MAX_LISTED << (shift + RL_EVENTS_W * 20)) | (
+        7 << (shift + RL_EVENTS_W * 21))
+    await env.cycles(2621)
+    dut.rin_csr_events.value = 0
+    await env.cycles(3)
+    assert reg.field_value(await env.read(reg.addrs[20]), "LISTED") == 2621 * MAX_LISTED
+    assert reg.field_value(await env.read(reg.addrs[21]), "LISTED") == 2621 * 7
+    await env.pulse(dut.rin_csr_events, 9 << (shift + RL_EVENTS_W * 20))
+    await env.cycles(3)
+    assert reg.field_value(await env.read(reg.addrs[20]), "LISTED") == 65534
+    await env.pulse(dut.rin_csr_events, MAX_LISTED << (shift + RL_EVENTS_W * 20))
+    await env.cycles(3)
+    assert reg.field_value(await env.read(reg.addrs[20]), "LISTED") == 0xFFFF
+    await env.pulse(dut.rin_csr_events, 1 << (shift + RL_EVENTS_W * 20))
+    await env.cycles(3)
+    assert reg.field_value(await env.read(reg.addrs[20]), "LISTED") == 0xFFFF
+    for link in range(NUM_LINKS):
+        if link not in (20, 21):
+            assert await env.read(reg.addrs[link]) == 0, f"link {link} counted another link"
+
+    # the clear wins over a pulse in its own cycle, and a pulse one cycle later counts
+    assert await listed_near_clear(env, 20, 17, 0) == 0
+    assert await env.read(reg.addrs[21]) == 0
+    assert await listed_near_clear(env, 20, 17, 1) == 17
