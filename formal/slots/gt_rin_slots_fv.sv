@@ -16,7 +16,9 @@ module gt_rin_slots_fv
     input logic                                    token_valid,
     input gt_rin_token_t                           token,
     input logic           [       LINK_WORD_W-1:0] word,
-    input logic           [           EVENT_W-1:0] event_number
+    input logic           [           EVENT_W-1:0] event_number,
+    // window compare of the channel at the retire stage, any value
+    input logic                                    outside
 );
 
   // reset in the first cycle only
@@ -25,21 +27,27 @@ module gt_rin_slots_fv
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
-  logic                        target_valid;
-  logic           [SLOT_W-1:0] target_slot;
-  gt_rin_zs_cfg_t              target_cfg;
-  logic                        packet_start;
-  gt_rin_totals_t              totals;
-  gt_close_t                   close;
-  logic                        close_valid;
-  gt_rin_meta_t                meta;
-  logic                        crc_error;
-  logic                        length_error;
-  logic                        header_mismatch;
-  logic                        missing;
-  logic                        timed_out;
-  logic                        write_valid;
-  gt_rin_write_t               write;
+  logic                                   target_valid;
+  logic             [         SLOT_W-1:0] target_slot;
+  gt_rin_zs_cfg_t                         target_cfg;
+  gt_rin_time_cfg_t [      NUM_SLOTS-1:0] time_cfg;
+  logic             [      NUM_SLOTS-1:0] kill;
+  logic             [      NUM_SLOTS-1:0] in_flight;
+  logic                                   retire_valid;
+  gt_rin_retire_t                         retire;
+  logic             [         SLOT_W-1:0] slot_s4;
+  logic             [CHANNEL_COUNT_W-1:0] listed;
+  gt_rin_totals_t                         totals;
+  gt_close_t                              close;
+  logic                                   close_valid;
+  gt_rin_meta_t                           meta;
+  logic                                   crc_error;
+  logic                                   length_error;
+  logic                                   header_mismatch;
+  logic                                   missing;
+  logic                                   timed_out;
+  logic                                   write_valid;
+  gt_rin_write_t                          write;
 
   gt_rin_slots #(
       .LINK_INDEX(0)
@@ -60,7 +68,11 @@ module gt_rin_slots_fv
       .slots_target_valid   (target_valid),
       .slots_target_slot    (target_slot),
       .slots_target_cfg     (target_cfg),
-      .slots_packet_start   (packet_start),
+      .slots_time_cfg       (time_cfg),
+      .slots_kill           (kill),
+      .zs_in_flight         (in_flight),
+      .zs_retire_valid      (retire_valid),
+      .zs_retire            (retire),
       .zs_totals            (totals),
       .rin_evb_close        (close),
       .rin_evb_close_valid  (close_valid),
@@ -70,7 +82,8 @@ module gt_rin_slots_fv
       .slots_length_error   (length_error),
       .slots_header_mismatch(header_mismatch),
       .slots_missing        (missing),
-      .slots_timeout        (timed_out)
+      .slots_timeout        (timed_out),
+      .slots_listed         (listed)
   );
 
   gt_rin_zs u_zs (
@@ -83,7 +96,12 @@ module gt_rin_slots_fv
       .slots_target_valid  (target_valid),
       .slots_target_slot   (target_slot),
       .slots_target_cfg    (target_cfg),
-      .slots_packet_start  (packet_start),
+      .slots_kill          (kill),
+      .time_outside_s6     (outside),
+      .zs_slot_s4          (slot_s4),
+      .zs_in_flight        (in_flight),
+      .zs_retire_valid     (retire_valid),
+      .zs_retire           (retire),
       .zs_totals           (totals),
       .zs_write_valid      (write_valid),
       .zs_write            (write)
@@ -192,9 +210,14 @@ module gt_rin_slots_fv
       // the derandomizer is written only in a held slot not yet closed
       assert (!write_valid || (held_q[write_slot] && !closed_q[write_slot]
                                && !(close_valid && close.slot == write_slot)));
+      // no decision is written to a slot that has left the filling states
+      assert (!retire_valid || u_slots.state_q[retire.slot] == SLOT_FILLING
+              || u_slots.state_q[retire.slot] == SLOT_ENDED);
       cover (write_valid && write_slot == 3'd2 && head_q == 3'd1);
       cover (close_valid && close.status == CLOSE_OK && release_slot);
       cover (close_valid && close.status == CLOSE_TIMEOUT);
+      cover (retire_valid && u_slots.state_q[retire.slot] == SLOT_ENDED && token_valid
+             && token.kind == TOKEN_TAG);
     end
   end
 
@@ -223,6 +246,12 @@ module gt_rin_slots_fv
         assert (!u_slots.pending_q[index] || u_slots.state_q[index] == SLOT_CLOSED);
         assert (u_slots.state_q[index] != SLOT_FILLING
                 || (u_slots.target_valid_q && u_slots.target_slot_q == SLOT_W'(index)));
+        assert (u_slots.state_q[index] != SLOT_ENDED || !u_slots.pending_q[index]);
+      end
+      for (int stage = 0; stage < DECISION_STAGES; stage++) begin
+        assert (!u_zs.decision_valid_q[stage]
+                || u_slots.state_q[u_zs.decision_q[stage].slot] == SLOT_FILLING
+                || u_slots.state_q[u_zs.decision_q[stage].slot] == SLOT_ENDED);
       end
     end
   end

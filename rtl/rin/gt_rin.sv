@@ -35,34 +35,42 @@ module gt_rin
     output gt_rl_events_t                             rin_csr_events
 );
 
-  logic                             tcd_resync;
+  logic                                   tcd_resync;
 
-  logic                             parse_token_valid_s1;
-  gt_rin_token_t                    parse_token_s1;
-  logic           [LINK_WORD_W-1:0] parse_word_s1;
-  logic           [    EVENT_W-1:0] parse_event;
-  logic                             parse_stray_s1;
+  logic                                   parse_token_valid_s1;
+  gt_rin_token_t                          parse_token_s1;
+  logic             [    LINK_WORD_W-1:0] parse_word_s1;
+  logic             [        EVENT_W-1:0] parse_event;
+  logic                                   parse_stray_s1;
 
-  logic                             slots_target_valid;
-  logic           [     SLOT_W-1:0] slots_target_slot;
-  gt_rin_zs_cfg_t                   slots_target_cfg;
-  logic                             slots_packet_start;
-  logic                             slots_crc_error;
-  logic                             slots_length_error;
-  logic                             slots_header_mismatch;
-  logic                             slots_missing;
-  logic                             slots_timeout;
+  logic                                   slots_target_valid;
+  logic             [         SLOT_W-1:0] slots_target_slot;
+  gt_rin_zs_cfg_t                         slots_target_cfg;
+  gt_rin_time_cfg_t [      NUM_SLOTS-1:0] slots_time_cfg;
+  logic             [      NUM_SLOTS-1:0] slots_kill;
+  logic             [CHANNEL_COUNT_W-1:0] slots_listed;
+  logic                                   slots_crc_error;
+  logic                                   slots_length_error;
+  logic                                   slots_header_mismatch;
+  logic                                   slots_missing;
+  logic                                   slots_timeout;
 
-  gt_rin_totals_t                   zs_totals;
-  logic                             zs_write_valid;
-  gt_rin_write_t                    zs_write;
+  logic             [         SLOT_W-1:0] zs_slot_s4;
+  logic             [      NUM_SLOTS-1:0] zs_in_flight;
+  logic                                   zs_retire_valid;
+  gt_rin_retire_t                         zs_retire;
+  gt_rin_totals_t                         zs_totals;
 
-  logic                             derand_single;
-  logic                             derand_double;
+  logic                                   time_outside_s6;
+  logic                                   zs_write_valid;
+  gt_rin_write_t                          zs_write;
+
+  logic                                   derand_single;
+  logic                                   derand_double;
 
   // verilator lint_off UNUSEDSIGNAL
   // only the resync strobe of the timing is used here
-  gt_timing_t                       timing;
+  gt_timing_t                             timing;
   // verilator lint_on UNUSEDSIGNAL
 
   assign timing     = tcd_timing;
@@ -100,7 +108,11 @@ module gt_rin
       .slots_target_valid   (slots_target_valid),
       .slots_target_slot    (slots_target_slot),
       .slots_target_cfg     (slots_target_cfg),
-      .slots_packet_start   (slots_packet_start),
+      .slots_time_cfg       (slots_time_cfg),
+      .slots_kill           (slots_kill),
+      .zs_in_flight         (zs_in_flight),
+      .zs_retire_valid      (zs_retire_valid),
+      .zs_retire            (zs_retire),
       .zs_totals            (zs_totals),
       .rin_evb_close        (rin_evb_close),
       .rin_evb_close_valid  (rin_evb_close_valid),
@@ -110,7 +122,8 @@ module gt_rin
       .slots_length_error   (slots_length_error),
       .slots_header_mismatch(slots_header_mismatch),
       .slots_missing        (slots_missing),
-      .slots_timeout        (slots_timeout)
+      .slots_timeout        (slots_timeout),
+      .slots_listed         (slots_listed)
   );
 
   gt_rin_zs u_zs (
@@ -123,10 +136,27 @@ module gt_rin
       .slots_target_valid  (slots_target_valid),
       .slots_target_slot   (slots_target_slot),
       .slots_target_cfg    (slots_target_cfg),
-      .slots_packet_start  (slots_packet_start),
+      .slots_kill          (slots_kill),
+      .time_outside_s6     (time_outside_s6),
+      .zs_slot_s4          (zs_slot_s4),
+      .zs_in_flight        (zs_in_flight),
+      .zs_retire_valid     (zs_retire_valid),
+      .zs_retire           (zs_retire),
       .zs_totals           (zs_totals),
       .zs_write_valid      (zs_write_valid),
       .zs_write            (zs_write)
+  );
+
+  gt_rin_time u_time (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .parse_token_valid_s1(parse_token_valid_s1),
+      .parse_token_s1      (parse_token_s1),
+      .parse_word_s1       (parse_word_s1),
+      .slots_time_cfg      (slots_time_cfg),
+      .slots_target_slot   (slots_target_slot),
+      .zs_slot_s4          (zs_slot_s4),
+      .time_outside_s6     (time_outside_s6)
   );
 
   gt_rin_derand #(
@@ -158,5 +188,6 @@ module gt_rin
   assign rin_csr_events.stray_word      = parse_stray_s1;
   assign rin_csr_events.derand_single   = derand_single;
   assign rin_csr_events.derand_double   = derand_double;
+  assign rin_csr_events.listed          = slots_listed;
 
 endmodule

@@ -20,6 +20,19 @@ package gt_rin_pkg;
   localparam int unsigned DERAND_MACRO_WIDTH = 128;
   localparam int unsigned INJECT_BIT_W = 7;
 
+  // channel buffer and decision pipeline
+  localparam int unsigned BUFFER_ENTRIES = 3;
+  localparam int unsigned BUFFER_INDEX_W = $clog2(BUFFER_ENTRIES);
+  localparam int unsigned DECISION_STAGES = 5;
+  localparam int unsigned RETIRE_STAGE = DECISION_STAGES - 1;
+  localparam int unsigned SETTINGS_STAGE = 2;
+
+  // One bit above the specified widths keeps S and W exact for a sample with
+  // bit 15 set, which front ends never send.
+  localparam int unsigned AMP_SUM_W = TIME_AMP_W + 1;
+  localparam int unsigned WEIGHT_SUM_W = TIME_WEIGHT_W + 1;
+  localparam int unsigned PRODUCT_W = TIME_WINDOW_W + AMP_SUM_W;
+
   typedef enum logic [1:0] {
     TOKEN_HEADER = 2'd0,
     TOKEN_TAG    = 2'd1,
@@ -43,11 +56,13 @@ package gt_rin_pkg;
     logic [PAIR_W-1:0]    pair;
   } gt_rin_token_t;
 
-  typedef enum logic [1:0] {
-    SLOT_FREE    = 2'd0,
-    SLOT_OPEN    = 2'd1,
-    SLOT_FILLING = 2'd2,
-    SLOT_CLOSED  = 2'd3
+  // a slot is ENDED from a good trailer until the last decision of its packet retires
+  typedef enum logic [2:0] {
+    SLOT_FREE    = 3'd0,
+    SLOT_OPEN    = 3'd1,
+    SLOT_FILLING = 3'd2,
+    SLOT_ENDED   = 3'd3,
+    SLOT_CLOSED  = 3'd4
   } gt_rin_slot_e;
 
   // suppression settings of one slot, resolved for this link at the broadcast
@@ -55,7 +70,42 @@ package gt_rin_pkg;
     logic                          keep_all;
     logic [SAMPLE_W-1:0]           threshold;
     logic [CHANNELS_PER_TOWER-1:0] force_mask;
+    logic                          judge;
+    logic                          drop;
   } gt_rin_zs_cfg_t;
+
+  // channel timing settings of one slot
+  typedef struct packed {
+    logic [SAMPLE_W-1:0]      pedestal;
+    logic [TIME_AMP_W-1:0]    amp_min;
+    logic [TIME_WINDOW_W-1:0] window_low;
+    logic [TIME_WINDOW_W-1:0] window_high;
+  } gt_rin_time_cfg_t;
+
+  // a complete channel waiting in the channel buffer, beside its samples
+  typedef struct packed {
+    logic [SAMPLE_W-1:0]  peak;
+    logic [CHANNEL_W-1:0] channel;
+    logic                 keep;
+    logic                 forced;
+    logic                 judged;
+    logic                 droppable;
+  } gt_rin_channel_t;
+
+  // a channel in the decision pipeline
+  typedef struct packed {
+    logic                      first;
+    logic [SLOT_W-1:0]         slot;
+    logic [BUFFER_INDEX_W-1:0] entry;
+  } gt_rin_decision_t;
+
+  // a decision leaving the pipeline
+  typedef struct packed {
+    logic [SLOT_W-1:0]    slot;
+    logic [CHANNEL_W-1:0] channel;
+    logic                 kept;
+    logic                 late;
+  } gt_rin_retire_t;
 
   // what a slot is matched on
   typedef struct packed {
@@ -63,12 +113,12 @@ package gt_rin_pkg;
     logic [BUNCH_W-1:0] bunch;
   } gt_rin_tag_t;
 
-  // kept channels of the packet in progress
+  // sums of the packet whose decisions retire
   typedef struct packed {
-    logic [CHANNELS_PER_TOWER-1:0] kept_mask;
-    logic [KEPT_SUM_W-1:0]         kept_sum;
-    logic [CHANNEL_COUNT_W-1:0]    forced_count;
-    logic [CHANNEL_COUNT_W-1:0]    other_count;
+    logic [KEPT_SUM_W-1:0]      kept_sum;
+    logic [CHANNEL_COUNT_W-1:0] forced_count;
+    logic [CHANNEL_COUNT_W-1:0] other_count;
+    logic [CHANNEL_COUNT_W-1:0] late_count;
   } gt_rin_totals_t;
 
   typedef struct packed {

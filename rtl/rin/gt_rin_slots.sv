@@ -4,40 +4,46 @@ module gt_rin_slots
 #(
     parameter int unsigned LINK_INDEX = 0
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    tcd_resync,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      tcd_resync,
     // slot control
-    input  gt_slot_bcast_t                          l1b_rin_bcast,
-    input  logic                                    l1b_rin_bcast_valid,
-    input  logic           [CHANNELS_PER_TOWER-1:0] csr_rin_force_mask,
-    input  logic                                    l1b_rin_timeout,
-    input  logic           [            SLOT_W-1:0] l1b_rin_timeout_slot,
-    input  logic                                    evb_rin_release,
+    input  gt_slot_bcast_t                            l1b_rin_bcast,
+    input  logic                                      l1b_rin_bcast_valid,
+    input  logic             [CHANNELS_PER_TOWER-1:0] csr_rin_force_mask,
+    input  logic                                      l1b_rin_timeout,
+    input  logic             [            SLOT_W-1:0] l1b_rin_timeout_slot,
+    input  logic                                      evb_rin_release,
     // token stream
-    input  logic                                    parse_token_valid_s1,
+    input  logic                                      parse_token_valid_s1,
     // verilator lint_off UNUSEDSIGNAL
     // channel and pair are for the suppression only
-    input  gt_rin_token_t                           parse_token_s1,
+    input  gt_rin_token_t                             parse_token_s1,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           [           BUNCH_W-1:0] parse_bunch_s1,
-    input  logic           [           EVENT_W-1:0] parse_event,
+    input  logic             [           BUNCH_W-1:0] parse_bunch_s1,
+    input  logic             [           EVENT_W-1:0] parse_event,
     // packet in progress
-    output logic                                    slots_target_valid,
-    output logic           [            SLOT_W-1:0] slots_target_slot,
-    output gt_rin_zs_cfg_t                          slots_target_cfg,
-    output logic                                    slots_packet_start,
-    input  gt_rin_totals_t                          zs_totals,
+    output logic                                      slots_target_valid,
+    output logic             [            SLOT_W-1:0] slots_target_slot,
+    output gt_rin_zs_cfg_t                            slots_target_cfg,
+    output gt_rin_time_cfg_t [         NUM_SLOTS-1:0] slots_time_cfg,
+    output logic             [         NUM_SLOTS-1:0] slots_kill,
+    // decisions
+    input  logic             [         NUM_SLOTS-1:0] zs_in_flight,
+    input  logic                                      zs_retire_valid,
+    input  gt_rin_retire_t                            zs_retire,
+    input  gt_rin_totals_t                            zs_totals,
     // closes and results
-    output gt_close_t                               rin_evb_close,
-    output logic                                    rin_evb_close_valid,
-    input  logic           [            SLOT_W-1:0] evb_rin_meta_slot,
-    output gt_rin_meta_t                            rin_evb_meta,
-    output logic                                    slots_crc_error,
-    output logic                                    slots_length_error,
-    output logic                                    slots_header_mismatch,
-    output logic                                    slots_missing,
-    output logic                                    slots_timeout
+    output gt_close_t                                 rin_evb_close,
+    output logic                                      rin_evb_close_valid,
+    input  logic             [            SLOT_W-1:0] evb_rin_meta_slot,
+    output gt_rin_meta_t                              rin_evb_meta,
+    output logic                                      slots_crc_error,
+    output logic                                      slots_length_error,
+    output logic                                      slots_header_mismatch,
+    output logic                                      slots_missing,
+    output logic                                      slots_timeout,
+    output logic             [   CHANNEL_COUNT_W-1:0] slots_listed
 );
 
   function automatic logic [SLOT_W-1:0] slot_index(logic [NUM_SLOTS-1:0] onehot);
@@ -49,60 +55,70 @@ module gt_rin_slots
     end
   endfunction
 
-  gt_rin_slot_e   [      NUM_SLOTS-1:0]                         state_q;
-  gt_close_e      [      NUM_SLOTS-1:0]                         status_q;
-  logic           [      NUM_SLOTS-1:0]                         pending_q;
-  gt_rin_tag_t    [      NUM_SLOTS-1:0]                         tag_q;
-  gt_rin_zs_cfg_t [      NUM_SLOTS-1:0]                         cfg_q;
-  logic           [      NUM_SLOTS-1:0][                   1:0] flag_q;
-  logic           [      NUM_SLOTS-1:0][CHANNELS_PER_TOWER-1:0] kept_mask_q;
-  logic           [         SLOT_W-1:0]                         head_q;
-  logic                                                         target_valid_q;
-  logic           [         SLOT_W-1:0]                         target_slot_q;
-  logic           [     KEPT_SUM_W-1:0]                         result_sum_q;
-  logic           [CHANNEL_COUNT_W-1:0]                         result_forced_q;
-  logic           [CHANNEL_COUNT_W-1:0]                         result_other_q;
+  gt_rin_slot_e     [      NUM_SLOTS-1:0]                         state_q;
+  gt_close_e        [      NUM_SLOTS-1:0]                         status_q;
+  logic             [      NUM_SLOTS-1:0]                         pending_q;
+  gt_rin_tag_t      [      NUM_SLOTS-1:0]                         tag_q;
+  gt_rin_zs_cfg_t   [      NUM_SLOTS-1:0]                         cfg_q;
+  gt_rin_time_cfg_t [      NUM_SLOTS-1:0]                         time_cfg_q;
+  logic             [      NUM_SLOTS-1:0][                   1:0] flag_q;
+  logic             [      NUM_SLOTS-1:0][CHANNELS_PER_TOWER-1:0] kept_mask_q;
+  logic             [      NUM_SLOTS-1:0][CHANNELS_PER_TOWER-1:0] late_mask_q;
+  logic             [         SLOT_W-1:0]                         head_q;
+  logic                                                           target_valid_q;
+  logic             [         SLOT_W-1:0]                         target_slot_q;
+  logic             [     KEPT_SUM_W-1:0]                         result_sum_q;
+  logic             [CHANNEL_COUNT_W-1:0]                         result_forced_q;
+  logic             [CHANNEL_COUNT_W-1:0]                         result_other_q;
+  logic             [CHANNEL_COUNT_W-1:0]                         result_late_q;
 
-  gt_rin_tag_t                                                  packet_tag;
-  gt_rin_tag_t                                                  bcast_tag;
-  gt_rin_zs_cfg_t                                               bcast_cfg;
-  logic           [                1:0]                         bcast_flag;
-  logic           [      NUM_SLOTS-1:0]                         bcast_hit;
-  logic           [      NUM_SLOTS-1:0]                         match_s1;
+  gt_rin_tag_t                                                    packet_tag;
+  gt_rin_tag_t                                                    bcast_tag;
+  gt_rin_zs_cfg_t                                                 bcast_cfg;
+  gt_rin_time_cfg_t                                               bcast_time_cfg;
+  logic                                                           bcast_suppress;
+  logic             [                1:0]                         bcast_flag;
+  logic             [      NUM_SLOTS-1:0]                         bcast_hit;
+  logic             [      NUM_SLOTS-1:0]                         match_s1;
 
-  logic                                                         apply_valid_s2;
-  gt_rin_token_e                                                apply_kind_s2;
-  logic                                                         apply_live_s2;
-  gt_rin_check_e                                                apply_check_s2;
-  logic           [      NUM_SLOTS-1:0]                         apply_match_s2;
+  logic                                                           apply_valid_s2;
+  gt_rin_token_e                                                  apply_kind_s2;
+  logic                                                           apply_live_s2;
+  gt_rin_check_e                                                  apply_check_s2;
+  logic             [      NUM_SLOTS-1:0]                         apply_match_s2;
 
-  logic           [      NUM_SLOTS-1:0][            SLOT_W-1:0] position;
-  logic           [      NUM_SLOTS-1:0][         NUM_SLOTS-1:0] older_than;
-  logic           [      NUM_SLOTS-1:0][         NUM_SLOTS-1:0] younger_than;
+  logic             [      NUM_SLOTS-1:0][            SLOT_W-1:0] position;
+  logic             [      NUM_SLOTS-1:0][         NUM_SLOTS-1:0] older_than;
+  logic             [      NUM_SLOTS-1:0][         NUM_SLOTS-1:0] younger_than;
 
-  logic           [      NUM_SLOTS-1:0]                         timeout_hit;
-  logic           [      NUM_SLOTS-1:0]                         open_now;
-  logic                                                         target_alive;
-  logic                                                         tag_apply;
-  logic                                                         end_apply;
-  logic                                                         target_ends;
-  logic           [      NUM_SLOTS-1:0]                         candidate;
-  logic           [      NUM_SLOTS-1:0]                         chosen;
-  logic           [      NUM_SLOTS-1:0]                         missing;
-  logic                                                         matched;
-  logic                                                         fill;
-  logic           [      NUM_SLOTS-1:0]                         close_set;
-  gt_close_e      [      NUM_SLOTS-1:0]                         close_status;
-  logic                                                         close_ok;
+  logic             [      NUM_SLOTS-1:0]                         timeout_hit;
+  logic             [      NUM_SLOTS-1:0]                         open_now;
+  logic                                                           target_alive;
+  logic                                                           tag_apply;
+  logic                                                           end_apply;
+  logic                                                           target_ends;
+  logic                                                           target_done;
+  logic             [      NUM_SLOTS-1:0]                         ended;
+  logic             [      NUM_SLOTS-1:0]                         drained;
+  logic             [      NUM_SLOTS-1:0]                         filling_now;
+  logic             [      NUM_SLOTS-1:0]                         candidate;
+  logic             [      NUM_SLOTS-1:0]                         chosen;
+  logic             [      NUM_SLOTS-1:0]                         missing;
+  logic                                                           matched;
+  logic                                                           fill;
+  logic             [      NUM_SLOTS-1:0]                         close_set;
+  gt_close_e        [      NUM_SLOTS-1:0]                         close_status;
+  logic                                                           close_ok;
 
-  logic           [      NUM_SLOTS-1:0]                         pick;
-  logic           [         SLOT_W-1:0]                         pick_slot;
-  gt_close_e                                                    pick_status;
-  logic                                                         close_valid_q;
-  gt_close_t                                                    close_q;
-  logic                                                         crc_error_q;
-  logic                                                         length_error_q;
-  logic                                                         header_mismatch_q;
+  logic             [      NUM_SLOTS-1:0]                         pick;
+  logic             [         SLOT_W-1:0]                         pick_slot;
+  gt_close_e                                                      pick_status;
+  logic                                                           close_valid_q;
+  gt_close_t                                                      close_q;
+  logic             [CHANNEL_COUNT_W-1:0]                         close_listed_q;
+  logic                                                           crc_error_q;
+  logic                                                           length_error_q;
+  logic                                                           header_mismatch_q;
 
   // broadcast resolved for this link
   assign bcast_tag.event_number = l1b_rin_bcast.event_number;
@@ -112,6 +128,18 @@ module gt_rin_slots
   assign bcast_cfg.threshold = (l1b_rin_bcast.zs_mode == 2'd1 || bcast_flag == FLAG_LOW) ?
       l1b_rin_bcast.zs_normal : l1b_rin_bcast.zs_minimal;
   assign bcast_cfg.force_mask = csr_rin_force_mask;
+
+  // Timing judges only where suppression runs, and may drop only where the
+  // normal threshold applies and the flag does not force the tower.
+  assign bcast_suppress = l1b_rin_bcast.time_cfg.mode inside {TIME_SUPPRESS, TIME_SUPPRESS_ALT};
+  assign bcast_cfg.judge = l1b_rin_bcast.time_cfg.mode != TIME_OFF && l1b_rin_bcast.zs_mode != 2'd0;
+  assign bcast_cfg.drop = bcast_suppress &&
+      ((l1b_rin_bcast.zs_mode == 2'd1 && bcast_flag != FLAG_FORCED) ||
+       (l1b_rin_bcast.zs_mode[1] && bcast_flag == FLAG_LOW));
+  assign bcast_time_cfg.pedestal = l1b_rin_bcast.time_cfg.pedestal;
+  assign bcast_time_cfg.amp_min = l1b_rin_bcast.time_cfg.amp_min;
+  assign bcast_time_cfg.window_low = l1b_rin_bcast.time_cfg.window_low;
+  assign bcast_time_cfg.window_high = l1b_rin_bcast.time_cfg.window_high;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_bcast_hit
     assign bcast_hit[slot] = l1b_rin_bcast_valid && l1b_rin_bcast.slot == SLOT_W'(slot);
@@ -162,6 +190,7 @@ module gt_rin_slots
     assign timeout_hit[slot] = l1b_rin_timeout && l1b_rin_timeout_slot == SLOT_W'(slot) &&
         (state_q[slot] == SLOT_OPEN || state_q[slot] == SLOT_FILLING);
     assign open_now[slot] = state_q[slot] == SLOT_OPEN && !timeout_hit[slot];
+    assign filling_now[slot] = state_q[slot] == SLOT_FILLING;
   end
 
   assign target_alive = target_valid_q && !timeout_hit[target_slot_q] && !bcast_hit[target_slot_q];
@@ -180,6 +209,14 @@ module gt_rin_slots
   assign matched = |chosen;
   assign fill = matched && apply_check_s2 == CHECK_OK;
   assign close_ok = end_apply && apply_check_s2 == CHECK_OK;
+  assign target_done = target_ends && close_ok;
+
+  // A good trailer leaves the slot ENDED until the last decision of its
+  // packet has retired, which may be in this cycle.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_ended
+    assign ended[slot]   = target_done && target_slot_q == SLOT_W'(slot);
+    assign drained[slot] = state_q[slot] == SLOT_ENDED && !zs_in_flight[slot];
+  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -193,9 +230,11 @@ module gt_rin_slots
         close_status[slot] = CLOSE_MISSING;
       end else if (chosen[slot] && !fill) begin
         close_set[slot] = 1'b1;
-      end else if (target_ends && target_slot_q == SLOT_W'(slot)) begin
+      end else if (target_ends && !close_ok && target_slot_q == SLOT_W'(slot)) begin
+        close_set[slot] = 1'b1;
+      end else if (drained[slot]) begin
         close_set[slot]    = 1'b1;
-        close_status[slot] = close_ok ? CLOSE_OK : CLOSE_ERROR;
+        close_status[slot] = CLOSE_OK;
       end
     end
   end
@@ -215,46 +254,48 @@ module gt_rin_slots
     end
   end
 
+  // decisions of a slot closed early are dropped
+  assign slots_kill = close_set & filling_now;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_sum_q    <= '0;
       result_forced_q <= '0;
       result_other_q  <= '0;
-    end else if (target_ends && close_ok) begin
+      result_late_q   <= '0;
+    end else if (|drained) begin
       result_sum_q    <= zs_totals.kept_sum;
       result_forced_q <= zs_totals.forced_count;
       result_other_q  <= zs_totals.other_count;
+      result_late_q   <= zs_totals.late_count;
     end
   end
 
   // slot table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= {NUM_SLOTS{SLOT_FREE}};
-      status_q    <= {NUM_SLOTS{CLOSE_OK}};
-      pending_q   <= '0;
-      flag_q      <= '0;
-      kept_mask_q <= '0;
+      state_q   <= {NUM_SLOTS{SLOT_FREE}};
+      status_q  <= {NUM_SLOTS{CLOSE_OK}};
+      pending_q <= '0;
+      flag_q    <= '0;
     end else if (tcd_resync) begin
       state_q   <= {NUM_SLOTS{SLOT_FREE}};
       pending_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
         if (bcast_hit[slot]) begin
-          state_q[slot]     <= SLOT_OPEN;
-          status_q[slot]    <= CLOSE_OK;
-          pending_q[slot]   <= 1'b0;
-          flag_q[slot]      <= bcast_flag;
-          kept_mask_q[slot] <= '0;
+          state_q[slot]   <= SLOT_OPEN;
+          status_q[slot]  <= CLOSE_OK;
+          pending_q[slot] <= 1'b0;
+          flag_q[slot]    <= bcast_flag;
         end else if (evb_rin_release && head_q == SLOT_W'(slot)) begin
           state_q[slot] <= SLOT_FREE;
         end else if (close_set[slot]) begin
           state_q[slot]   <= SLOT_CLOSED;
           status_q[slot]  <= close_status[slot];
           pending_q[slot] <= 1'b1;
-          if (close_status[slot] == CLOSE_OK) begin
-            kept_mask_q[slot] <= zs_totals.kept_mask;
-          end
+        end else if (ended[slot]) begin
+          state_q[slot] <= SLOT_ENDED;
         end else if (chosen[slot]) begin
           state_q[slot] <= SLOT_FILLING;
         end
@@ -268,8 +309,33 @@ module gt_rin_slots
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_data
     always_ff @(posedge clk) begin
       if (bcast_hit[slot]) begin
-        tag_q[slot] <= bcast_tag;
-        cfg_q[slot] <= bcast_cfg;
+        tag_q[slot]      <= bcast_tag;
+        cfg_q[slot]      <= bcast_cfg;
+        time_cfg_q[slot] <= bcast_time_cfg;
+      end
+    end
+  end
+
+  // kept and late masks, set as decisions retire
+  // A close with an error or timeout empties the masks of a slot whose
+  // packet had already retired decisions.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_mask_q <= '0;
+      late_mask_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (bcast_hit[slot] || (close_set[slot] && close_status[slot] != CLOSE_OK)) begin
+          kept_mask_q[slot] <= '0;
+          late_mask_q[slot] <= '0;
+        end else if (zs_retire_valid && zs_retire.slot == SLOT_W'(slot)) begin
+          if (zs_retire.kept) begin
+            kept_mask_q[slot][zs_retire.channel] <= 1'b1;
+          end
+          if (zs_retire.late) begin
+            late_mask_q[slot][zs_retire.channel] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -294,8 +360,9 @@ module gt_rin_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_valid_q <= 1'b0;
-      close_q       <= '0;
+      close_valid_q  <= 1'b0;
+      close_q        <= '0;
+      close_listed_q <= '0;
     end else begin
       close_valid_q <= |pending_q && !tcd_resync;
       if (|pending_q) begin
@@ -305,10 +372,12 @@ module gt_rin_slots
           close_q.kept_sum     <= result_sum_q;
           close_q.forced_count <= result_forced_q;
           close_q.other_count  <= result_other_q;
+          close_listed_q       <= result_late_q;
         end else begin
           close_q.kept_sum     <= '0;
           close_q.forced_count <= '0;
           close_q.other_count  <= '0;
+          close_listed_q       <= '0;
         end
       end
     end
@@ -332,7 +401,7 @@ module gt_rin_slots
   assign slots_target_valid = target_valid_q;
   assign slots_target_slot = target_slot_q;
   assign slots_target_cfg = cfg_q[target_slot_q];
-  assign slots_packet_start = fill && !tcd_resync;
+  assign slots_time_cfg = time_cfg_q;
 
   assign rin_evb_close = close_q;
   assign rin_evb_close_valid = close_valid_q && !tcd_resync;
@@ -340,11 +409,13 @@ module gt_rin_slots
   assign rin_evb_meta.status = status_q[evb_rin_meta_slot];
   assign rin_evb_meta.flag = flag_q[evb_rin_meta_slot];
   assign rin_evb_meta.kept_mask = kept_mask_q[evb_rin_meta_slot];
+  assign rin_evb_meta.late_mask = late_mask_q[evb_rin_meta_slot];
 
   assign slots_crc_error = crc_error_q;
   assign slots_length_error = length_error_q;
   assign slots_header_mismatch = header_mismatch_q;
   assign slots_missing = rin_evb_close_valid && close_q.status == CLOSE_MISSING;
   assign slots_timeout = rin_evb_close_valid && close_q.status == CLOSE_TIMEOUT;
+  assign slots_listed = rin_evb_close_valid ? close_listed_q : '0;
 
 endmodule

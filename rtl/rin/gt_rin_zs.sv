@@ -16,7 +16,14 @@ module gt_rin_zs
     input  logic                             slots_target_valid,
     input  logic           [     SLOT_W-1:0] slots_target_slot,
     input  gt_rin_zs_cfg_t                   slots_target_cfg,
-    input  logic                             slots_packet_start,
+    input  logic           [  NUM_SLOTS-1:0] slots_kill,
+    // channel timing
+    input  logic                             time_outside_s6,
+    output logic           [     SLOT_W-1:0] zs_slot_s4,
+    // decisions
+    output logic           [  NUM_SLOTS-1:0] zs_in_flight,
+    output logic                             zs_retire_valid,
+    output gt_rin_retire_t                   zs_retire,
     output gt_rin_totals_t                   zs_totals,
     // derandomizer write
     output logic                             zs_write_valid,
@@ -24,34 +31,49 @@ module gt_rin_zs
 );
 
   localparam logic [PAIR_W-1:0] LastPair = PAIR_W'(PAIRS_PER_CHANNEL - 1);
+  localparam logic [BUFFER_INDEX_W-1:0] LastEntry = BUFFER_INDEX_W'(BUFFER_ENTRIES - 1);
 
-  logic                                                    data_s1;
-  logic                                                    last_pair_s1;
-  logic           [         SAMPLE_W-1:0]                  sample_low;
-  logic           [         SAMPLE_W-1:0]                  sample_high;
-  logic                                                    first_pair_s1;
-  logic                                                    high_over_low;
-  logic                                                    low_over_peak;
-  logic                                                    high_over_peak;
-  logic           [         SAMPLE_W-1:0]                  peak_next;
-  logic                                                    above;
-  logic           [     2**CHANNEL_W-1:0]                  force_mask;
-  logic                                                    forced;
-  logic                                                    keep;
+  logic data_s1;
+  logic last_pair_s1;
+  logic last_data_s1;
+  logic [SAMPLE_W-1:0] sample_low;
+  logic [SAMPLE_W-1:0] sample_high;
+  logic first_pair_s1;
+  logic high_over_low;
+  logic low_over_peak;
+  logic high_over_peak;
+  logic [SAMPLE_W-1:0] peak_next;
+  logic above;
+  logic [2**CHANNEL_W-1:0] force_mask;
+  logic forced;
+  gt_rin_channel_t channel_s1;
+  logic enter_s1;
+  gt_rin_decision_t decision_s1;
 
-  logic           [         SAMPLE_W-1:0]                  peak_q;
-  logic           [PAIRS_PER_CHANNEL-1:0][LINK_WORD_W-1:0] pair_word_q;
+  logic [SAMPLE_W-1:0] peak_q;
+  logic [BUFFER_INDEX_W-1:0] fill_entry_q;
+  logic [BUFFER_ENTRIES-1:0][PAIRS_PER_CHANNEL-1:0][LINK_WORD_W-1:0] buffer_pairs_q;
+  gt_rin_channel_t [BUFFER_ENTRIES-1:0] buffer_channel_q;
 
-  logic                                                    keep_s2;
-  logic                                                    forced_s2;
-  logic           [        CHANNEL_W-1:0]                  channel_s2;
-  logic                                                    write;
+  logic [DECISION_STAGES-1:0] decision_valid_q;
+  gt_rin_decision_t [DECISION_STAGES-1:0] decision_q;
 
-  gt_rin_totals_t                                          totals_q;
-  logic           [        CHANNEL_W-1:0]                  count_q;
+  logic retire_valid;
+  gt_rin_decision_t retire_decision;
+  gt_rin_channel_t retire_channel;
+  logic [PAIRS_PER_CHANNEL-1:0][LINK_WORD_W-1:0] retire_pairs;
+  logic late;
+  logic drop;
+  logic write;
+
+  gt_rin_totals_t totals_q;
+  gt_rin_totals_t totals_next;
+  logic [CHANNEL_W-1:0] count_q;
+  logic [CHANNEL_W-1:0] count_base;
 
   assign data_s1 = parse_token_valid_s1 && parse_token_s1.kind == TOKEN_DATA;
   assign last_pair_s1 = parse_token_s1.pair == LastPair;
+  assign last_data_s1 = data_s1 && last_pair_s1;
 
   // running peak of the channel
   assign sample_low = parse_word_s1[SAMPLE_W-1:0];
@@ -80,7 +102,6 @@ module gt_rin_zs
       sample_low > slots_target_cfg.threshold || sample_high > slots_target_cfg.threshold;
   assign force_mask = (2 ** CHANNEL_W)'(slots_target_cfg.force_mask);
   assign forced = force_mask[parse_token_s1.channel];
-  assign keep = slots_target_cfg.keep_all || forced || above;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,59 +111,145 @@ module gt_rin_zs
     end
   end
 
+  // threshold rule and timing eligibility of a complete channel
+  assign channel_s1.peak = peak_next;
+  assign channel_s1.channel = parse_token_s1.channel;
+  assign channel_s1.keep = slots_target_cfg.keep_all || forced || above;
+  assign channel_s1.forced = forced;
+  assign channel_s1.judged = slots_target_cfg.judge && above;
+  assign channel_s1.droppable = slots_target_cfg.drop && !forced;
+
+  // channel buffer
+  // Entries are taken in turn across packets, so the next packet never
+  // reuses the entry of a channel still waiting for its decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_entry_q <= '0;
+    end else if (last_data_s1) begin
+      fill_entry_q <= fill_entry_q == LastEntry ? '0 : fill_entry_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (data_s1) begin
-      pair_word_q[parse_token_s1.pair] <= parse_word_s1;
+      buffer_pairs_q[fill_entry_q][parse_token_s1.pair] <= parse_word_s1;
     end
   end
 
-  // keep decision
+  always_ff @(posedge clk) begin
+    if (last_data_s1) begin
+      buffer_channel_q[fill_entry_q] <= channel_s1;
+    end
+  end
+
+  // decision pipeline
+  assign enter_s1 = last_data_s1 && slots_target_valid && !slots_kill[slots_target_slot] &&
+      !tcd_resync;
+  assign decision_s1.first = parse_token_s1.channel == '0;
+  assign decision_s1.slot = slots_target_slot;
+  assign decision_s1.entry = fill_entry_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keep_s2    <= 1'b0;
-      forced_s2  <= 1'b0;
-      channel_s2 <= '0;
+      decision_valid_q <= '0;
+    end else if (tcd_resync) begin
+      decision_valid_q <= '0;
     end else begin
-      keep_s2 <= data_s1 && last_pair_s1 && keep && !tcd_resync;
-      if (data_s1 && last_pair_s1) begin
-        forced_s2  <= forced;
-        channel_s2 <= parse_token_s1.channel;
+      decision_valid_q[0] <= enter_s1;
+      for (int unsigned stage = 1; stage < DECISION_STAGES; stage++) begin
+        decision_valid_q[stage] <= decision_valid_q[stage-1] &&
+            !slots_kill[decision_q[stage-1].slot];
       end
     end
   end
 
-  // The write is decided from flops only, so the read grant that it blocks
-  // stays off the threshold compare.
-  assign write = keep_s2 && slots_target_valid;
+  always_ff @(posedge clk) begin
+    if (enter_s1) begin
+      decision_q[0] <= decision_s1;
+    end
+    for (int unsigned stage = 1; stage < DECISION_STAGES; stage++) begin
+      if (decision_valid_q[stage-1]) begin
+        decision_q[stage] <= decision_q[stage-1];
+      end
+    end
+  end
 
-  // kept channels of the packet
+  always_comb begin
+    zs_in_flight = '0;
+    for (int unsigned stage = 0; stage < RETIRE_STAGE; stage++) begin
+      if (decision_valid_q[stage]) begin
+        zs_in_flight[decision_q[stage].slot] = 1'b1;
+      end
+    end
+  end
+
+  assign zs_slot_s4 = decision_q[SETTINGS_STAGE].slot;
+
+  // retire
+  // The write is decided from flops only, so the read grant that it blocks
+  // stays off the window compare. A decision of a slot closed in this cycle
+  // still retires, and the slot table ignores it.
+  assign retire_valid = decision_valid_q[RETIRE_STAGE];
+  assign retire_decision = decision_q[RETIRE_STAGE];
+  always_comb begin
+    retire_channel = buffer_channel_q[0];
+    retire_pairs   = buffer_pairs_q[0];
+    for (int unsigned entry = 1; entry < BUFFER_ENTRIES; entry++) begin
+      if (retire_decision.entry == BUFFER_INDEX_W'(entry)) begin
+        retire_channel = buffer_channel_q[entry];
+        retire_pairs   = buffer_pairs_q[entry];
+      end
+    end
+  end
+
+  assign late  = retire_channel.judged && time_outside_s6;
+  assign drop  = late && retire_channel.droppable;
+  assign write = retire_valid && retire_channel.keep && !drop;
+
+  // sums of the packet, restarted by its first channel
+  always_comb begin
+    totals_next = totals_q;
+    count_base  = count_q;
+    if (retire_valid && retire_decision.first) begin
+      totals_next = '0;
+      count_base  = '0;
+    end
+    if (write) begin
+      totals_next.kept_sum = totals_next.kept_sum + KEPT_SUM_W'(retire_channel.peak);
+      if (retire_channel.forced) begin
+        totals_next.forced_count = totals_next.forced_count + 1'b1;
+      end else begin
+        totals_next.other_count = totals_next.other_count + 1'b1;
+      end
+    end
+    if (retire_valid && late) begin
+      totals_next.late_count = totals_next.late_count + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       totals_q <= '0;
       count_q  <= '0;
-    end else if (slots_packet_start) begin
-      totals_q <= '0;
-      count_q  <= '0;
-    end else if (write) begin
-      totals_q.kept_mask[channel_s2] <= 1'b1;
-      totals_q.kept_sum <= totals_q.kept_sum + KEPT_SUM_W'(peak_q);
-      if (forced_s2) begin
-        totals_q.forced_count <= totals_q.forced_count + 1'b1;
-      end else begin
-        totals_q.other_count <= totals_q.other_count + 1'b1;
-      end
-      count_q <= count_q + 1'b1;
+    end else if (retire_valid) begin
+      totals_q <= totals_next;
+      count_q  <= count_base + CHANNEL_W'(write);
     end
   end
 
-  assign zs_totals = totals_q;
+  assign zs_totals = totals_next;
+  assign zs_retire_valid = retire_valid;
+  assign zs_retire.slot = retire_decision.slot;
+  assign zs_retire.channel = retire_channel.channel;
+  assign zs_retire.kept = write;
+  assign zs_retire.late = late;
 
   // entry of the kept channel, samples in order
   assign zs_write_valid = write;
-  assign zs_write.addr = {slots_target_slot, count_q};
-  assign zs_write.entry.samples = pair_word_q;
-  assign zs_write.entry.forced = forced_s2;
+  assign zs_write.addr = {retire_decision.slot, count_base};
+  assign zs_write.entry.samples = retire_pairs;
+  assign zs_write.entry.forced = retire_channel.forced;
   assign zs_write.entry.spare = '0;
-  assign zs_write.entry.channel = channel_s2;
+  assign zs_write.entry.channel = retire_channel.channel;
 
 endmodule

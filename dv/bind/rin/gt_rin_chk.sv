@@ -19,7 +19,8 @@ module gt_rin_chk
     input logic             rin_evb_rd_valid,
     input gt_derand_entry_t rin_evb_rd_data,
     input logic             zs_write_valid,
-    input gt_rin_write_t    zs_write
+    input gt_rin_write_t    zs_write,
+    input gt_rl_events_t    rin_csr_events
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -127,6 +128,17 @@ module gt_rin_chk
       int'(rin_evb_close.forced_count) + int'(rin_evb_close.other_count) <= int'(EntryLimit))
   else $error("close counts more channels than a packet has");
 
+  // late channels are counted with the normal close that publishes them
+  listed_with_close_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rin_csr_events.listed != '0 |-> rin_evb_close_valid && rin_evb_close.status == CLOSE_OK)
+  else $error("listed count without a normal close");
+
+  listed_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rin_csr_events.listed <= CHANNEL_COUNT_W'(EntryLimit))
+  else $error("more late channels listed than a packet has");
+
   no_close_in_resync_a :
   assert property (@(posedge clk) disable iff (!rst_n) resync |-> !rin_evb_close_valid);
 
@@ -196,5 +208,6 @@ bind gt_rin gt_rin_chk u_gt_rin_chk (
     .rin_evb_rd_valid   (rin_evb_rd_valid),
     .rin_evb_rd_data    (rin_evb_rd_data),
     .zs_write_valid     (zs_write_valid),
-    .zs_write           (zs_write)
+    .zs_write           (zs_write),
+    .rin_csr_events     (rin_csr_events)
 );

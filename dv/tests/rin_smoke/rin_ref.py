@@ -10,7 +10,8 @@ PACKET_WORDS = 78
 HEADER = 0xA5
 TRAILER = 0xDA
 OK, MISSING, TIMEOUT, ERROR = range(4)
-FLAG_LOW = 0
+FLAG_LOW, FLAG_MEDIUM, FLAG_HIGH_NB, FLAG_FORCED = range(4)
+TIME_OFF, TIME_FLAG, TIME_SUPPRESS = range(3)
 
 
 def crc16(words):
@@ -33,16 +34,45 @@ def entry_value(channel, forced, samples):
     return value
 
 
+def channel_time(samples, pedestal):
+    """Amplitude S and weighted sum W of one channel."""
+    amplitudes = [max(sample - pedestal, 0) for sample in samples]
+    return sum(amplitudes), sum(index * a for index, a in enumerate(amplitudes))
+
+
+class TimeSettings:
+    def __init__(self, mode=TIME_OFF, low=0, high=0, pedestal=0, amp_min=0):
+        self.mode, self.low, self.high = mode, low, high
+        self.pedestal, self.amp_min = pedestal, amp_min
+
+    def late(self, samples):
+        amplitude, weight = channel_time(samples, self.pedestal)
+        timed = amplitude > self.amp_min
+        in_time = self.low * amplitude <= 32 * weight <= self.high * amplitude
+        return timed and not in_time
+
+
 class Slot:
-    def __init__(self, event, bunch, flag, mode, normal, minimal, force_mask):
+    def __init__(self, event, bunch, flag, mode, normal, minimal, force_mask, timing=None):
         self.tag = (event, bunch)
         self.flag = flag
+        self.mode = mode
         self.keep_all = mode == 0
         self.threshold = normal if mode == 1 or flag == FLAG_LOW else minimal
         self.force_mask = force_mask
+        self.timing = timing or TimeSettings()
         self.state = "open"
         self.status = OK
         self.kept_mask = 0
+        self.late_mask = 0
+
+    def droppable(self, forced):
+        """A late channel may be dropped only where the normal threshold judged it."""
+        if self.timing.mode < TIME_SUPPRESS or forced:
+            return False
+        if self.mode == 1:
+            return self.flag != FLAG_FORCED
+        return self.mode >= 2 and self.flag == FLAG_LOW
 
 
 class RinRef:
@@ -64,8 +94,9 @@ class RinRef:
         self.words = []
 
     # slot control
-    def broadcast(self, slot, event, bunch, flag, mode, normal, minimal, force_mask):
-        self.slots[slot] = Slot(event, bunch, flag, mode, normal, minimal, force_mask)
+    def broadcast(self, slot, event, bunch, flag, mode, normal, minimal, force_mask,
+                  timing=None):
+        self.slots[slot] = Slot(event, bunch, flag, mode, normal, minimal, force_mask, timing)
         self.entries = {k: v for k, v in self.entries.items() if k[0] != slot}
 
     def release(self):
@@ -88,7 +119,7 @@ class RinRef:
     def ring(self):
         return [(self.head + k) % SLOTS for k in range(SLOTS)]
 
-    def _close(self, slot, status, totals=(0, 0, 0)):
+    def _close(self, slot, status, totals=(0, 0, 0, 0)):
         s = self.slots[slot]
         s.state = "closed"
         s.status = status
@@ -156,7 +187,7 @@ class RinRef:
 
     def _fill(self, slot, words):
         s = self.slots[slot]
-        kept_sum = forced = others = 0
+        kept_sum = forced = others = listed = 0
         n = 0
         for channel in range(CHANNELS):
             pairs = words[2 + 3 * channel:5 + 3 * channel]
@@ -165,12 +196,21 @@ class RinRef:
                 samples += [p & 0xFFFF, p >> 16]
             peak = max(samples)
             is_forced = bool((s.force_mask >> channel) & 1)
-            if s.keep_all or is_forced or peak > s.threshold:
+            above = peak > s.threshold
+            judged = s.timing.mode != TIME_OFF and s.mode != 0 and above
+            late = judged and s.timing.late(samples)
+            if late:
+                s.late_mask |= 1 << channel
+                listed += 1
+            if late and s.droppable(is_forced):
+                self.counts["dropped"] += 1
+                continue
+            if s.keep_all or is_forced or above:
                 s.kept_mask |= 1 << channel
                 kept_sum += peak
                 forced += is_forced
                 others += not is_forced
                 self.entries[(slot, n)] = entry_value(channel, is_forced, samples)
                 n += 1
-        self._close(slot, OK, (kept_sum, forced, others))
+        self._close(slot, OK, (kept_sum, forced, others, listed))
 

@@ -5,37 +5,61 @@ from collections import Counter, deque
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from rin_ref import CHANNELS, ERROR, MISSING, OK, SLOTS, TIMEOUT, RinRef, packet
+from rin_ref import (CHANNELS, ERROR, FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, MISSING,
+                     OK, SLOTS, TIME_FLAG, TIME_OFF, TIME_SUPPRESS, TIMEOUT, RinRef, TimeSettings,
+                     packet)
 from unit_reset import start_in_reset
 
 LINK = 5
 INJECT_DERAND = 3
-CLOSE_LATENCY = 5
+# cycles from the trailer on the port to the close, and the largest the specification allows
+CLOSE_LATENCY = 6
+CLOSE_LATENCY_MAX = 8
+LISTED_BITS = 5
 EVENT_BITS = ["derand_double", "derand_single", "stray_word", "header_mismatch", "missing",
               "timeout", "length", "crc"]
 PACKET_COUNTS = ["crc", "length", "timeout", "missing", "header_mismatch", "stray_word"]
+TIME_BITS = 52
 
 
-def bcast_value(slot, event, bunch, flags, mode, normal, minimal):
+def time_value(timing):
+    return ((timing.mode << 50) | (timing.low << 42) | (timing.high << 34)
+            | (timing.pedestal << 18) | timing.amp_min)
+
+
+def bcast_value(slot, event, bunch, flags, mode, normal, minimal, timing=None):
     flag_bits = sum(f << (2 * t) for t, f in enumerate(flags))
-    return ((slot << 134) | (event << 110) | (bunch << 98) | (flag_bits << 34) | (mode << 32)
-            | (normal << 16) | minimal)
+    zs = ((slot << 134) | (event << 110) | (bunch << 98) | (flag_bits << 34) | (mode << 32)
+          | (normal << 16) | minimal)
+    return (zs << TIME_BITS) | time_value(timing or TimeSettings())
 
 
 def inject_value(target, link, bit_a, bit_b):
     return (target << 19) | (link << 14) | (bit_a << 7) | bit_b
 
 
-def noise_samples(rng, hot=()):
+PULSE = (0, 0.3, 1.0, 0.7, 0.4, 0.2, 0, 0)
+
+
+def noise_samples(rng, hot=(), shifted=()):
+    """Pedestal noise, with pulses on the hot channels, moved by -2 to 2 samples on the
+    shifted ones as pile-up from another crossing."""
     samples = []
     for channel in range(CHANNELS):
         base = [max(0, min(0x7FFF, int(rng.gauss(100, 2)))) for _ in range(6)]
         if channel in hot:
             amplitude = rng.randrange(20, 3000)
-            base = [min(0x7FFF, b + int(amplitude * f))
-                    for b, f in zip(base, (0, 0.3, 1.0, 0.7, 0.4, 0.2))]
+            shift = rng.choice([-2, -1, 1, 2]) if channel in shifted else 0
+            shape = [PULSE[i - shift] if 0 <= i - shift < len(PULSE) else 0 for i in range(6)]
+            base = [min(0x7FFF, b + int(amplitude * f)) for b, f in zip(base, shape)]
         samples.append(base)
     return samples
+
+
+def random_timing(rng):
+    return TimeSettings(mode=rng.choice([0, 1, 2, 3]), low=rng.randrange(32, 80),
+                        high=rng.randrange(72, 128), pedestal=rng.randrange(90, 110),
+                        amp_min=rng.choice([0, rng.randrange(0, 600)]))
 
 
 class Bench:
@@ -55,6 +79,7 @@ class Bench:
         self.force_mask = 0
         self.deferred = None
         self.sequence = 0
+        self.word_cycles = []
 
     def later(self, effective, order, op):
         """Applies op to the reference in the order the unit applies it.
@@ -124,13 +149,16 @@ class Bench:
             assert cycle == self.cycle - 2, "read data not two cycles after the grant"
             self.read_data.append((slot, entry, int(dut.rin_evb_rd_data.value),
                                    int(dut.rin_evb_rd_double.value)))
+        events = int(dut.rin_csr_events.value)
+        listed = events & ((1 << LISTED_BITS) - 1)
         if dut.rin_evb_close_valid.value:
             v = int(dut.rin_evb_close.value)
             self.closes.append((self.cycle, (v >> 33) & 7, (v >> 31) & 3, (v >> 10) & 0x1FFFFF,
-                                (v >> 5) & 31, v & 31))
-        events = int(dut.rin_csr_events.value)
+                                (v >> 5) & 31, v & 31, listed))
+        else:
+            assert listed == 0, "listed count without a close"
         for bit, name in enumerate(EVENT_BITS):
-            self.events[name] += (events >> bit) & 1
+            self.events[name] += (events >> (bit + LISTED_BITS)) & 1
         self.inject_done += int(dut.rin_csr_inject_done.value)
 
     async def idle(self, cycles):
@@ -139,20 +167,23 @@ class Bench:
 
     async def send(self, words, gap=0.0):
         last = None
+        self.word_cycles = []
         for w in words:
             while self.rng.random() < gap:
                 await self.step()
             last = self.cycle
+            self.word_cycles.append(last)
             await self.step(word=w)
             if self.deferred is None:
                 self.ref.word(w)
         return last
 
-    async def broadcast(self, slot, event, bunch, flag, mode=2, normal=140, minimal=110):
+    async def broadcast(self, slot, event, bunch, flag, mode=2, normal=140, minimal=110,
+                        timing=None):
         flags = [self.rng.randrange(4) for _ in range(32)]
         flags[LINK] = flag
-        await self.step(bcast=bcast_value(slot, event, bunch, flags, mode, normal, minimal))
-        self.ref.broadcast(slot, event, bunch, flag, mode, normal, minimal, self.force_mask)
+        await self.step(bcast=bcast_value(slot, event, bunch, flags, mode, normal, minimal, timing))
+        self.ref.broadcast(slot, event, bunch, flag, mode, normal, minimal, self.force_mask, timing)
 
     def random_tags(self, count):
         return [(self.rng.getrandbits(24), self.rng.getrandbits(12)) for _ in range(count)]
@@ -178,7 +209,7 @@ class Bench:
     async def meta(self, slot):
         await self.step(meta_slot=slot)
         v = int(self.dut.rin_evb_meta.value)
-        return (v >> 27) & 3, (v >> 25) & 3, v & 0x1FFFFFF
+        return (v >> 52) & 3, (v >> 50) & 3, (v >> 25) & 0x1FFFFFF, v & 0x1FFFFFF
 
     async def read_all(self):
         self.read_data = []
@@ -189,8 +220,16 @@ class Bench:
         return wanted
 
     def check_closes(self):
+        # Closes of one slot keep their order. A good close waits for its last decision, so
+        # it may follow a close of another slot that the reference makes later.
+        def by_slot(closes):
+            slots = {}
+            for close in closes:
+                slots.setdefault(close[0], []).append(close)
+            return slots
         got = [c[1:] for c in self.closes]
-        assert got == self.ref.closes, f"closes\n got {got}\n exp {self.ref.closes}"
+        assert by_slot(got) == by_slot(self.ref.closes), \
+            f"closes\n got {got}\n exp {self.ref.closes}"
 
     def check_counts(self):
         for name in PACKET_COUNTS:
@@ -202,7 +241,7 @@ class Bench:
             if s is None or s.state != "closed":
                 continue
             got = await self.meta(slot)
-            expected = (s.status, s.flag, s.kept_mask)
+            expected = (s.status, s.flag, s.kept_mask, s.late_mask)
             assert got == expected, f"slot {slot} meta {got} expected {expected}"
 
     async def check_reads(self):
@@ -253,8 +292,11 @@ async def clean_packets(dut):
         words = packet(*tag, samples)
         last = await bench.send(words, gap=0.3 if slot % 2 else 0.0)
         await bench.idle(12)
-        latencies.append(bench.closes[-1][0] - last)
-    assert latencies == [CLOSE_LATENCY] * len(tags), latencies
+        # the last decision retires 7 cycles after its data word is on the port
+        expected = max(CLOSE_LATENCY, bench.word_cycles[-2] + 9 - last)
+        latencies.append((bench.closes[-1][0] - last, expected))
+    assert all(got == expected <= CLOSE_LATENCY_MAX for got, expected in latencies), latencies
+    assert any(got == CLOSE_LATENCY_MAX for got, _ in latencies), latencies
     assert all(c[1] == OK for c in bench.ref.closes)
     entries = await bench.check_all()
     assert entries > 25, "too few kept channels to be a test"
@@ -584,9 +626,9 @@ async def random_traffic(dut):
             return []
         if kind == "wrong":
             tag = ((tag[0] + 1) & 0xFFFFFF, tag[1])
-        hot = rng.sample(range(CHANNELS), rng.randrange(0, 5))
-        w = packet(*tag, noise_samples(rng, hot), length=74 if kind == "length" else 75,
-                   bad_crc=kind == "crc")
+        hot = rng.sample(range(CHANNELS), rng.randrange(0, 8))
+        samples = noise_samples(rng, hot, shifted=rng.sample(hot, len(hot) // 2))
+        w = packet(*tag, samples, length=74 if kind == "length" else 75, bad_crc=kind == "crc")
         if kind == "cut":
             w = w[:rng.randrange(1, 77)]
         if kind == "early":
@@ -618,8 +660,9 @@ async def random_traffic(dut):
                 flag, mode = rng.randrange(4), rng.choice([0, 1, 2, 2, 3])
                 flags = [rng.randrange(4) for _ in range(32)]
                 flags[LINK] = flag
-                bcast = bcast_value(slot, *tag, flags, mode, 140, 110)
-                args = (slot, *tag, flag, mode, 140, 110, bench.force_mask)
+                timing = random_timing(rng)
+                bcast = bcast_value(slot, *tag, flags, mode, 140, 110, timing)
+                args = (slot, *tag, flag, mode, 140, 110, bench.force_mask, timing)
                 bench.later(bench.cycle, 2, lambda a=args: bench.ref.broadcast(*a))
                 closed.discard(slot)
                 count += 1
@@ -682,3 +725,159 @@ async def random_traffic(dut):
                   dict(statuses), dict(bench.events), bench.refused, resyncs)
     assert all(statuses[s] > 2 for s in (OK, MISSING, TIMEOUT, ERROR)), statuses
     assert resyncs and bench.events["header_mismatch"] > 5 and bench.events["stray_word"] > 5
+    listed = sum(c[-1] for c in bench.ref.closes)
+    dut._log.info("late channels listed %d, dropped %d", listed, bench.ref.counts["dropped"])
+    assert listed > 10 and bench.ref.counts["dropped"] > 5
+
+
+def shaped(amplitudes, pedestal=100):
+    return [pedestal + a for a in amplitudes]
+
+
+# Window 80 to 112 (mean sample index 2.5 to 3.5), pedestal 100, minimum amplitude 300.
+WINDOW = dict(low=80, high=112, pedestal=100, amp_min=300)
+V = 400
+TIMING_CHANNELS = [
+    shaped([0, 0, 0, V, 0, 0]),                      # centre
+    shaped([0, 0, V, V, 0, 0]),                      # exactly at TLO
+    shaped([0, 0, 0, V, V, 0]),                      # exactly at THI
+    shaped([0, 0, V + 1, V, 0, 0]),                  # just before TLO
+    shaped([0, 0, 0, V, V + 1, 0]),                  # just after THI
+    shaped([0, 300, 0, 0, 0, 0]),                    # S exactly at A
+    shaped([0, 301, 0, 0, 0, 0]),                    # S just above A, early
+    [40, 60, 100 + V, 100 + V, 20, 0],               # below the pedestal, at TLO
+    [40, 100 + V, 50, 0, 0, 0],                      # below the pedestal, early
+    [100, 100, 0x7FFF, 0x7FFF, 0x7FFF, 0x7FFF],      # saturated, at THI
+    [0x7FFF, 0x7FFF, 100, 100, 100, 100],            # saturated, early
+    shaped([V, V // 2, 0, 0, 0, 0]),                 # pile-up from an earlier crossing
+    shaped([0, 0, 0, 0, V // 2, V]),                 # pile-up from a later crossing
+    shaped([0, 5, 0, 0, 0, 0]),                      # out of time under every threshold
+    shaped([V, 0, 0, 0, 0, 0]),                      # early, in the force mask
+    shaped([0, 5, 0, 0, 0, 0]),                      # out of time, forced under the threshold
+] + [None] * 8 + [shaped([0, 0, 0, 0, 0, V])]       # noise, then late in the last position
+FORCED_CHANNELS = (14, 15)
+TOWER_CASES = [  # flag, suppression mode, timing mode
+    (FLAG_LOW, 2, TIME_SUPPRESS), (FLAG_MEDIUM, 2, TIME_SUPPRESS), (FLAG_HIGH_NB, 3, TIME_SUPPRESS),
+    (FLAG_FORCED, 2, TIME_SUPPRESS), (FLAG_MEDIUM, 1, 3), (FLAG_FORCED, 1, TIME_SUPPRESS),
+    (FLAG_LOW, 2, TIME_FLAG), (FLAG_LOW, 0, TIME_SUPPRESS)]
+
+
+def timing_samples(rng):
+    noise = noise_samples(rng)
+    return [c if c is not None else noise[n] for n, c in enumerate(TIMING_CHANNELS)]
+
+
+class Ring:
+    """Slot ring of a deferred bench: controls take effect in the reference in unit order."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.head = self.count = 0
+
+    async def open(self, flag, mode, timing, tag=None):
+        bench = self.bench
+        slot = (self.head + self.count) % SLOTS
+        tag = tag or (bench.rng.getrandbits(24), bench.rng.getrandbits(12))
+        flags = [bench.rng.randrange(4) for _ in range(32)]
+        flags[LINK] = flag
+        args = (slot, *tag, flag, mode, 140, 110, bench.force_mask, timing)
+        bench.later(bench.cycle, 2, lambda: bench.ref.broadcast(*args))
+        await bench.step(bcast=bcast_value(slot, *tag, flags, mode, 140, 110, timing))
+        self.count += 1
+        return slot, tag
+
+    async def release(self, count):
+        for _ in range(count):
+            await self.bench.step(release=True)
+            self.head = (self.head + 1) % SLOTS
+            self.count -= 1
+
+
+@cocotb.test(timeout_time=170, timeout_unit="us")
+async def channel_timing(dut):
+    """Window edges, the amplitude limit, pedestal and saturation on every kind of tower."""
+    bench = Bench(dut, 9)
+    bench.deferred = []
+    await bench.start()
+    rng = bench.rng
+    bench.force_mask = sum(1 << c for c in FORCED_CHANNELS)
+    ring = Ring(bench)
+    tags = []
+    for flag, mode, time_mode in TOWER_CASES:
+        tags.append((await ring.open(flag, mode, TimeSettings(time_mode, **WINDOW)))[1])
+    await bench.idle(4)
+
+    # every packet on consecutive cycles, each ending with a late channel
+    words = []
+    for tag in tags:
+        words += packet(*tag, timing_samples(rng))
+    await bench.send(words)
+    await bench.idle(16)
+    assert all(c[1] == OK for c in bench.ref.closes)
+    await bench.check_all()
+    listed = [c[-1] for c in bench.ref.closes]
+    dut._log.info("listed per slot %s, dropped %d", listed, bench.ref.counts["dropped"])
+    assert listed[0] and listed[4] and listed[6] and not listed[7]
+    assert bench.ref.counts["dropped"] >= 10
+    low_meta = await bench.meta(0)
+    assert low_meta[3] & (1 << (CHANNELS - 1)) and not low_meta[2] & (1 << (CHANNELS - 1)), \
+        "late last channel of a LOW tower not dropped and listed"
+
+
+@cocotb.test(timeout_time=170, timeout_unit="us")
+async def timing_packet_ends(dut):
+    """Errors, a header marker, timeouts and resync while decisions are in flight."""
+    bench = Bench(dut, 10)
+    bench.deferred = []
+    await bench.start()
+    rng = bench.rng
+    ring = Ring(bench)
+    timing = TimeSettings(TIME_SUPPRESS, **WINDOW)
+
+    async def opened(count):
+        slots = [await ring.open(FLAG_LOW, 2, timing) for _ in range(count)]
+        await bench.idle(4)
+        return slots
+
+    # a CRC error and a header marker, each followed at once by a good packet
+    slots = await opened(4)
+    crc = packet(*slots[0][1], timing_samples(rng), bad_crc=True)
+    cut = packet(*slots[2][1], timing_samples(rng))[:74]
+    words = crc + packet(*slots[1][1], timing_samples(rng)) + cut
+    words += packet(*slots[3][1], timing_samples(rng))
+    await bench.send(words)
+    await bench.idle(16)
+    assert [c[1] for c in sorted(bench.ref.closes)] == [ERROR, OK, ERROR, OK]
+    await bench.check_all()
+    await ring.release(4)
+
+    # timeouts one cycle after a trailer, with decisions in flight, and four cycles after
+    for delay, status in ((1, TIMEOUT), (4, OK)):
+        slot, tag = (await opened(1))[0]
+        await bench.send(packet(*tag, timing_samples(rng)))
+        await bench.idle(delay - 1)
+        await bench.step(timeout=slot)
+        await bench.idle(12)
+        assert bench.ref.closes[-1][:2] == (slot, status)
+        await ring.release(1)
+    await bench.check_all()
+
+    # resync with the decisions of a packet in flight, mid-packet and after its trailer
+    slots = await opened(2)
+    words = packet(*slots[0][1], timing_samples(rng))
+    await bench.send(words[:40])
+    await bench.step(resync=True)
+    ring.head = ring.count = 0
+    await bench.send(words[40:])
+    await bench.idle(12)
+    closes = len(bench.closes)
+    slots = await opened(1)
+    await bench.send(packet(*slots[0][1], timing_samples(rng)))
+    await bench.idle(3)
+    await bench.step(resync=True)
+    await bench.idle(12)
+    assert len(bench.closes) == closes, "a slot cut by a resync closed"
+    assert bench.ref.closes[-1][:2] == (slots[0][0], OK)
+    bench.ref.closes.pop()
+    bench.check_closes()
+    bench.check_counts()
