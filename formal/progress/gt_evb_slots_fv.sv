@@ -10,6 +10,7 @@ module gt_evb_slots_fv
     input logic                               clk,
     input logic                               resync,
     input gt_readout_cfg_t                    readout_cfg,
+    input logic            [   NUM_SLOTS-1:0] slot_timing,
     // a normal event opens the next slot of the ring
     input logic                               open_slot,
     // closes of every link
@@ -44,6 +45,7 @@ module gt_evb_slots_fv
   logic                                              release_slot;
   gt_decision_t                                      decision;
   logic                                              decision_valid;
+  logic                                              decision_timing;
   logic                                              csr_reject;
 
   gt_evb_slots u_slots (
@@ -77,11 +79,13 @@ module gt_evb_slots_fv
       .slots_filter_slot       (filter_slot),
       .slots_filter_part       (filter_part),
       .slots_filter_incomplete (filter_incomplete),
+      .bcast_filter_timing     (slot_timing),
       .filter_slots_decide     (decide),
       .filter_slots_slot       (decide_slot),
       .filter_slots_reject     (decide_reject),
       .build_out_decision      (decision),
       .build_out_decision_valid(decision_valid),
+      .build_out_timing        (decision_timing),
       .out_build_decision_pop  (1'b0),
       .evb_csr_reject          (csr_reject)
   );

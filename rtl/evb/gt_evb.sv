@@ -5,6 +5,9 @@ module gt_evb
     input  logic                                               rst_n,
     input  gt_timing_t                                         tcd_timing,
     input  gt_readout_cfg_t                                    csr_readout_cfg,
+    // slot broadcast
+    input  gt_slot_bcast_t                                     l1b_rin_bcast,
+    input  logic                                               l1b_rin_bcast_valid,
     // readout inputs
     input  gt_close_t        [   NUM_LINKS-1:0]                rin_evb_close,
     input  logic             [   NUM_LINKS-1:0]                rin_evb_close_valid,
@@ -36,6 +39,7 @@ module gt_evb
 
   gt_decision_t                                build_out_decision;
   logic                                        build_out_decision_valid;
+  logic                                        build_out_timing;
   logic                                        out_build_decision_pop;
   logic         [NUM_BUILDERS-1:0]             build_out_len_valid;
   logic         [NUM_BUILDERS-1:0][       7:0] build_out_len;
@@ -50,6 +54,8 @@ module gt_evb
       .rst_n                   (rst_n),
       .tcd_timing              (tcd_timing),
       .csr_readout_cfg         (csr_readout_cfg),
+      .l1b_rin_bcast           (l1b_rin_bcast),
+      .l1b_rin_bcast_valid     (l1b_rin_bcast_valid),
       .rin_evb_close           (rin_evb_close),
       .rin_evb_close_valid     (rin_evb_close_valid),
       .evb_rin_meta_slot       (evb_rin_meta_slot),
@@ -64,6 +70,7 @@ module gt_evb
       .evb_release             (evb_release),
       .build_out_decision      (build_out_decision),
       .build_out_decision_valid(build_out_decision_valid),
+      .build_out_timing        (build_out_timing),
       .out_build_decision_pop  (out_build_decision_pop),
       .build_out_len_valid     (build_out_len_valid),
       .build_out_len           (build_out_len),
@@ -85,6 +92,7 @@ module gt_evb
       .evb_l1b_desc_pop        (evb_l1b_desc_pop),
       .build_out_decision      (build_out_decision),
       .build_out_decision_valid(build_out_decision_valid),
+      .build_out_timing        (build_out_timing),
       .out_build_decision_pop  (out_build_decision_pop),
       .build_out_len_valid     (build_out_len_valid),
       .build_out_len           (build_out_len),

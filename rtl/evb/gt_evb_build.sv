@@ -13,6 +13,8 @@ module gt_evb_build
     input logic [NUM_SLOTS-1:0] slots_build_passed,
     input logic [NUM_SLOTS-1:0] slots_build_decided,
     input logic [NUM_SLOTS-1:0] slots_build_reject,
+    // channel timing of each slot, as broadcast
+    input logic [NUM_SLOTS-1:0] bcast_build_timing,
     output logic build_slots_pass,
     output logic [SLOT_W-1:0] build_slots_pass_slot,
     // readout inputs of the row
@@ -58,14 +60,17 @@ module gt_evb_build
   logic                                                                 room_ready_q;
 
   // event of the row
+  logic                                                                 timing_q;
   gt_close_e            [LINKS_PER_BUILDER-1:0]                         status_q;
   logic                 [LINKS_PER_BUILDER-1:0][                   1:0] flag_q;
   logic                 [LINKS_PER_BUILDER-1:0][CHANNELS_PER_TOWER-1:0] mask_q;
+  logic                 [LINKS_PER_BUILDER-1:0][CHANNELS_PER_TOWER-1:0] late_q;
   logic                 [LINKS_PER_BUILDER-1:0][   CHANNEL_COUNT_W-1:0] count;
   logic                 [LINKS_PER_BUILDER-1:0][   CHANNEL_COUNT_W-1:0] count_q;
   logic                 [LINKS_PER_BUILDER-1:0]                         nonempty;
   logic                 [    ENTRY_TOTAL_W-1:0]                         total;
   logic                 [      EntryTotalW-1:0]                         total_words;
+  logic                 [      BLOCK_LEN_W-1:0]                         lead_beats;
   logic                 [      BLOCK_LEN_W-1:0]                         beats_q;
   logic                 [      BLOCK_PTR_W-1:0]                         base_q;
   logic                 [        BLOCK_LEN_W:0]                         span_beats;
@@ -102,6 +107,7 @@ module gt_evb_build
   logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] acc_shifted;
   logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] acc_next;
   logic                 [        ACC_WORDS-1:0][            WORD_W-1:0] preload;
+  logic                 [ TIMED_LEAD_WORDS-1:0][            WORD_W-1:0] lead;
   logic                 [           FILL_W-1:0]                         fill_q;
   logic                 [           FILL_W-1:0]                         fill_shifted;
   logic                 [           FILL_W-1:0]                         fill_after;
@@ -113,6 +119,7 @@ module gt_evb_build
   row_t                                                                 emit_row;
   gt_evb_block_header_t                                                 header;
   gt_evb_tower_word_t   [LINKS_PER_BUILDER-1:0]                         tower_word;
+  gt_evb_timing_word_t  [LINKS_PER_BUILDER-1:0]                         timing_word;
 
   // head rows, written last with the double-error bits
   row_t                 [        HEAD_ROWS-1:0]                         head_q;
@@ -218,13 +225,15 @@ module gt_evb_build
   assign build_slots_pass_slot = slot_q;
   assign evb_rin_meta_slot = slot_q;
 
-  // link results, a link closed without data has no kept channels
+  // link results, a link closed without data has no kept or late channels
   always_ff @(posedge clk) begin
     if (start) begin
+      timing_q <= bcast_build_timing[slot_q];
       for (int link = 0; link < LINKS_PER_BUILDER; link++) begin
         status_q[link] <= rin_evb_meta[link].status;
         flag_q[link]   <= rin_evb_meta[link].flag;
         mask_q[link]   <= rin_evb_meta[link].status == CLOSE_OK ? rin_evb_meta[link].kept_mask : '0;
+        late_q[link]   <= rin_evb_meta[link].status == CLOSE_OK ? rin_evb_meta[link].late_mask : '0;
       end
     end
   end
@@ -254,9 +263,12 @@ module gt_evb_build
 
   assign total_words = (EntryTotalW'(total) << 1) + EntryTotalW'(total);
 
+  // the lead words take 9 words, or 17 with timing, so both end one word into a beat
+  assign lead_beats  = timing_q ? BLOCK_LEN_W'(TIMED_LEAD_BEATS) : BLOCK_LEN_W'(LEAD_BEATS);
+
   always_ff @(posedge clk) begin
     if (state_q == BUILD_SIZE) begin
-      beats_q <= BLOCK_LEN_W'(total_words >> 2) + BLOCK_LEN_W'(3);
+      beats_q <= BLOCK_LEN_W'(total_words >> 2) + lead_beats;
     end
   end
 
@@ -333,7 +345,9 @@ module gt_evb_build
     );
   end
 
-  // block header and tower words, double-error bits come later
+  // Block header, tower words and timing words, double-error bits come later.
+  // Timing words past the fill of an event without timing are overwritten or
+  // cut from the row, so they are not cleared.
   assign header.marker = Marker;
   assign header.beats  = beats_q;
   for (genvar link = 0; link < LINKS_PER_BUILDER; link++) begin : g_words
@@ -342,6 +356,16 @@ module gt_evb_build
     assign tower_word[link].ded = 1'b0;
     assign tower_word[link].zero = '0;
     assign tower_word[link].kept_mask = mask_q[link];
+    assign timing_word[link].zero = '0;
+    assign timing_word[link].late_mask = late_q[link];
+  end
+
+  always_comb begin
+    lead[0] = header;
+    for (int link = 0; link < LINKS_PER_BUILDER; link++) begin
+      lead[1+link] = tower_word[link];
+      lead[LEAD_WORDS+link] = timing_word[link];
+    end
   end
 
   // A block that starts on an odd beat shares its first row with the last
@@ -352,17 +376,16 @@ module gt_evb_build
       for (int word = 0; word < BEAT_WORDS; word++) begin
         preload[word] = tail_q[word*WORD_W+:WORD_W];
       end
-      preload[BEAT_WORDS] = header;
-      for (int link = 0; link < LINKS_PER_BUILDER; link++) begin
-        preload[BEAT_WORDS+1+link] = tower_word[link];
+      for (int word = 0; word < TIMED_LEAD_WORDS; word++) begin
+        preload[BEAT_WORDS+word] = lead[word];
       end
-      preload_fill = FILL_W'(BEAT_WORDS + 1 + LINKS_PER_BUILDER);
+      preload_fill = timing_q ? FILL_W'(BEAT_WORDS + TIMED_LEAD_WORDS) :
+          FILL_W'(BEAT_WORDS + LEAD_WORDS);
     end else begin
-      preload[0] = header;
-      for (int link = 0; link < LINKS_PER_BUILDER; link++) begin
-        preload[1+link] = tower_word[link];
+      for (int word = 0; word < TIMED_LEAD_WORDS; word++) begin
+        preload[word] = lead[word];
       end
-      preload_fill = FILL_W'(1 + LINKS_PER_BUILDER);
+      preload_fill = timing_q ? FILL_W'(TIMED_LEAD_WORDS) : FILL_W'(LEAD_WORDS);
     end
   end
 

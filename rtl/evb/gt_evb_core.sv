@@ -6,6 +6,12 @@ module gt_evb_core
     input  logic                                               rst_n,
     input  gt_timing_t                                         tcd_timing,
     input  gt_readout_cfg_t                                    csr_readout_cfg,
+    // slot broadcast, for the channel timing of each slot
+    // verilator lint_off UNUSEDSIGNAL
+    // only the slot and the timing mode are used here
+    input  gt_slot_bcast_t                                     l1b_rin_bcast,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                               l1b_rin_bcast_valid,
     // readout inputs
     input  gt_close_t        [   NUM_LINKS-1:0]                rin_evb_close,
     input  logic             [   NUM_LINKS-1:0]                rin_evb_close_valid,
@@ -27,6 +33,7 @@ module gt_evb_core
     // to the output handler
     output gt_decision_t                                       build_out_decision,
     output logic                                               build_out_decision_valid,
+    output logic                                               build_out_timing,
     input  logic                                               out_build_decision_pop,
     output logic             [NUM_BUILDERS-1:0]                build_out_len_valid,
     output logic             [NUM_BUILDERS-1:0][          7:0] build_out_len,
@@ -60,6 +67,8 @@ module gt_evb_core
   logic         [   BLOCK_PTR_W:0]                   pair_fullest            [2];
   logic         [   BLOCK_PTR_W:0]                   occupancy_q;
 
+  logic         [   NUM_SLOTS-1:0]                   slot_timing_q;
+
   // verilator lint_off UNUSEDSIGNAL
   // only the resync strobe of the timing is used here
   gt_timing_t                                        timing;
@@ -74,6 +83,18 @@ module gt_evb_core
       cycle_odd_q <= 1'b0;
     end else begin
       cycle_odd_q <= !cycle_odd_q;
+    end
+  end
+
+  // Channel timing of each slot, written on the edge at which the readout
+  // inputs open the slot, so no close of the slot can come before it. The
+  // decision queue carries the bit on to the output handler, which may send
+  // the fragment after the slot is released and reused.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_timing_q <= '0;
+    end else if (l1b_rin_bcast_valid) begin
+      slot_timing_q[l1b_rin_bcast.slot] <= l1b_rin_bcast.time_cfg.mode != TIME_OFF;
     end
   end
 
@@ -108,11 +129,13 @@ module gt_evb_core
       .slots_filter_slot       (slots_filter_slot),
       .slots_filter_part       (slots_filter_part),
       .slots_filter_incomplete (slots_filter_incomplete),
+      .bcast_filter_timing     (slot_timing_q),
       .filter_slots_decide     (filter_slots_decide),
       .filter_slots_slot       (filter_slots_slot),
       .filter_slots_reject     (filter_slots_reject),
       .build_out_decision      (build_out_decision),
       .build_out_decision_valid(build_out_decision_valid),
+      .build_out_timing        (build_out_timing),
       .out_build_decision_pop  (out_build_decision_pop),
       .evb_csr_reject          (evb_csr_reject)
   );
@@ -154,6 +177,7 @@ module gt_evb_core
         .slots_build_passed   (passed),
         .slots_build_decided  (slots_build_decided),
         .slots_build_reject   (slots_build_reject),
+        .bcast_build_timing   (slot_timing_q),
         .build_slots_pass     (build_slots_pass[builder]),
         .build_slots_pass_slot(build_slots_pass_slot[builder]),
         .evb_rin_meta_slot    (evb_rin_meta_slot[builder]),

@@ -11,6 +11,8 @@ module gt_evb_filter
     input  logic            [      SLOT_W-1:0] slots_filter_slot,
     input  gt_evb_part_t    [NUM_BUILDERS-1:0] slots_filter_part,
     input  logic                               slots_filter_incomplete,
+    // channel timing of each slot, as broadcast
+    input  logic            [   NUM_SLOTS-1:0] bcast_filter_timing,
     // decision back to the slot table
     output logic                               filter_slots_decide,
     output logic            [      SLOT_W-1:0] filter_slots_slot,
@@ -18,6 +20,7 @@ module gt_evb_filter
     // decision queue to the output handler
     output gt_decision_t                       build_out_decision,
     output logic                               build_out_decision_valid,
+    output logic                               build_out_timing,
     input  logic                               out_build_decision_pop,
     output logic                               evb_csr_reject
 );
@@ -240,6 +243,7 @@ module gt_evb_filter
   always_ff @(posedge clk) begin
     if (valid_s6) begin
       slot_s7                  <= slot_s6;
+      verdict_s7.timing        <= bcast_filter_timing[slot_s6];
       verdict_s7.reject        <= window_s6.enable && !incomplete_s6 && !in_window;
       verdict_s7.incomplete    <= incomplete_s6;
       verdict_s7.filter_enable <= window_s6.enable;
@@ -274,6 +278,7 @@ module gt_evb_filter
   );
 
   assign build_out_decision_valid = !queue_empty;
+  assign build_out_timing = head.timing;
   assign build_out_decision.reject = head.reject;
   assign build_out_decision.incomplete = head.incomplete;
   assign build_out_decision.filter_enable = head.filter_enable;

@@ -12,6 +12,8 @@ module gt_evb_out
     // decisions of normal events, in event order
     input  gt_decision_t                                 build_out_decision,
     input  logic                                         build_out_decision_valid,
+    // channel timing of the event at the head of the decisions
+    input  logic                                         build_out_timing,
     output logic                                         out_build_decision_pop,
     // published block lengths in beats, one per accepted event and builder
     input  logic          [NUM_BUILDERS-1:0]             build_out_len_valid,
@@ -183,6 +185,9 @@ module gt_evb_out
     end else begin
       header_next.event_type = EVENT_NORMAL;
       header_next.length     = normal_length;
+      if (build_out_timing) begin
+        header_next.version = FRAG_VERSION_TIMING;
+      end
     end
   end
 

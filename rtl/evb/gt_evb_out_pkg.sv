@@ -15,6 +15,9 @@ package gt_evb_out_pkg;
   localparam int unsigned FIXED_BEATS = 1 + TRIGGER_BEATS + FLAG_BEATS + CAND_BEATS + 1;
   localparam logic [FRAG_LEN_W-1:0] SHORT_FRAG_BEATS = FRAG_LEN_W'(2);
 
+  // normal fragments of events with channel timing, whose data blocks carry timing words
+  localparam logic [FRAG_VERSION_W-1:0] FRAG_VERSION_TIMING = 4'd2;
+
   typedef enum logic [1:0] {
     BEAT_HEADER  = 2'd0,
     BEAT_BODY    = 2'd1,

@@ -20,8 +20,15 @@ package gt_evb_pkg;
 
   // block layout
   localparam int unsigned ENTRY_WORDS = SAMPLES_PER_CHANNEL * SAMPLE_W / WORD_W;
+  localparam int unsigned LEAD_WORDS = 1 + LINKS_PER_BUILDER;
+  localparam int unsigned TIMING_WORDS = LINKS_PER_BUILDER;
+  localparam int unsigned TIMED_LEAD_WORDS = LEAD_WORDS + TIMING_WORDS;
+  localparam int unsigned LEAD_BEATS = (LEAD_WORDS + BEAT_WORDS - 1) / BEAT_WORDS;
+  localparam int unsigned TIMED_LEAD_BEATS = (TIMED_LEAD_WORDS + BEAT_WORDS - 1) / BEAT_WORDS;
   localparam int unsigned HEAD_ROWS = 2;
-  localparam int unsigned ACC_WORDS = HEAD_ROWS * ROW_WORDS;
+  // room for a timed lead behind the tail beat of a block that starts on an odd beat
+  localparam int unsigned ACC_ROWS = 3;
+  localparam int unsigned ACC_WORDS = ACC_ROWS * ROW_WORDS;
   localparam int unsigned FILL_W = $clog2(ACC_WORDS + 1);
   localparam int unsigned ROW_INDEX_W = 7;
   localparam int unsigned ENTRY_TOTAL_W = 8;
@@ -89,8 +96,14 @@ package gt_evb_pkg;
     logic [CHANNELS_PER_TOWER-1:0] kept_mask;
   } gt_evb_tower_word_t;
 
+  typedef struct packed {
+    logic [WORD_W-CHANNELS_PER_TOWER-1:0] zero;
+    logic [CHANNELS_PER_TOWER-1:0]        late_mask;
+  } gt_evb_timing_word_t;
+
   // decision as queued, widened to gt_decision_t on the way out
   typedef struct packed {
+    logic                     timing;
     logic                     reject;
     logic                     incomplete;
     logic                     filter_enable;

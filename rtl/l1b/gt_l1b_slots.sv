@@ -177,6 +177,7 @@ module gt_l1b_slots
       l1b_rin_bcast.zs_mode      <= csr_readout_cfg.zs_mode;
       l1b_rin_bcast.zs_normal    <= csr_readout_cfg.zs_normal;
       l1b_rin_bcast.zs_minimal   <= csr_readout_cfg.zs_minimal;
+      l1b_rin_bcast.time_cfg     <= csr_readout_cfg.time_cfg;
     end
     if (timeout_fire) begin
       l1b_rin_timeout_slot <= timeout_slot;

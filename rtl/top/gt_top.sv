@@ -494,6 +494,8 @@ module gt_top
       .rst_n              (rst_sync_n),
       .tcd_timing         (tcd_timing),
       .csr_readout_cfg    (csr_readout_cfg),
+      .l1b_rin_bcast      (l1b_rin_bcast),
+      .l1b_rin_bcast_valid(l1b_rin_bcast_valid),
       .rin_evb_close      (rin_evb_close),
       .rin_evb_close_valid(rin_evb_close_valid),
       .evb_rin_meta_slot  (evb_rin_meta_slot),

@@ -10,6 +10,7 @@ module gt_evb_out_chk
     input logic                                         l1b_evb_desc_valid,
     input logic                                         evb_l1b_desc_pop,
     input logic                                         build_out_decision_valid,
+    input logic                                         build_out_timing,
     input logic                                         out_build_decision_pop,
     input logic          [NUM_BUILDERS-1:0]             build_out_len_valid,
     input logic          [NUM_BUILDERS-1:0][       7:0] build_out_len,
@@ -30,6 +31,7 @@ module gt_evb_out_chk
   // after the header, the trigger block and the flag block
   localparam logic [FRAG_LEN_W-1:0] CandBeat = FRAG_LEN_W'(1 + 4 + 2);
   localparam logic [FRAG_LEN_W-1:0] FirstBlockBeat = CandBeat + FRAG_LEN_W'(CAND_BLOCK_BEATS);
+  localparam logic [FRAG_VERSION_W-1:0] VersionTiming = 4'd2;
 
   typedef logic [BEAT_W/WordW-1:0][WordW-1:0] words_t;
 
@@ -149,12 +151,19 @@ module gt_evb_out_chk
 
   header_version_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frag_start |-> words[1][28:25] == FRAG_VERSION && words[1][24:12] == '0
-      && words[3][31:28] == '0)
+      frag_start |-> words[1][24:12] == '0 && words[3][31:28] == '0)
   else
     $error(
         "header word 1 %08x or status %04x malformed", $sampled(words[1]), $sampled(words[3][31:16])
     );
+
+  // A normal fragment's decision stays at the head of the queue until its
+  // trailer, so its timing bit is still there when the header is presented.
+  version_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_start |-> words[1][28:25] == ((header_type == EVENT_NORMAL && build_out_timing) ?
+      VersionTiming : FRAG_VERSION))
+  else $error("%0d header of version %0d", header_type, $sampled(words[1][28:25]));
 
   // candidate status from the record, none in lost and flushed fragments
   short_cand_status_a :
@@ -381,6 +390,7 @@ bind gt_evb_out gt_evb_out_chk u_gt_evb_out_chk (
     .l1b_evb_desc_valid      (l1b_evb_desc_valid),
     .evb_l1b_desc_pop        (evb_l1b_desc_pop),
     .build_out_decision_valid(build_out_decision_valid),
+    .build_out_timing        (build_out_timing),
     .out_build_decision_pop  (out_build_decision_pop),
     .build_out_len_valid     (build_out_len_valid),
     .build_out_len           (build_out_len),

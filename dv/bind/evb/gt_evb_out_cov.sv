@@ -16,6 +16,9 @@ module gt_evb_out_cov
   localparam int unsigned TruncatedBit = 64;
   localparam int unsigned CandBadBit = 96 + 16 + 11;
   localparam int unsigned CandBeat = 1 + 4 + 2;
+  localparam int unsigned FirstBlockBeat = CandBeat + CAND_BLOCK_BEATS;
+  localparam int unsigned VersionLsb = 32 + 25;
+  localparam logic [3:0] VersionTiming = 4'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -28,6 +31,9 @@ module gt_evb_out_cov
   logic                 inside_q;
   logic                 normal_q;
   logic           [3:0] beat_q;
+  logic                 timing_q;
+  logic                 block_header;
+  logic                 link_error;
 
   // header and trailer beats as taken by the sink
   assign taken   = m_axis_tvalid && m_axis_tready;
@@ -39,14 +45,30 @@ module gt_evb_out_cov
     if (!rst_n) begin
       inside_q <= 1'b0;
       normal_q <= 1'b0;
+      timing_q <= 1'b0;
       beat_q   <= '0;
     end else if (taken) begin
       inside_q <= !m_axis_tlast;
       if (header) begin
         normal_q <= kind == EVENT_NORMAL;
+        timing_q <= kind == EVENT_NORMAL && m_axis_tdata[VersionLsb+:4] == VersionTiming;
         beat_q   <= 4'd1;
       end else if (beat_q != '1) begin
         beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  // Block headers of a normal fragment. No other word that can open a beat
+  // there has 0xB0 to 0xB3 in its top byte, since samples keep bit 15 clear.
+  assign block_header = taken && normal_q && !m_axis_tlast && beat_q >= 4'(FirstBlockBeat)
+      && m_axis_tdata[31:26] == BLOCK_MARKER[7:2];
+
+  always_comb begin
+    link_error = 1'b0;
+    for (int link = 0; link < NUM_COLS; link++) begin
+      if (m_axis_tdata[2*link+:2] == 2'd3) begin
+        link_error = 1'b1;
       end
     end
   end
@@ -73,6 +95,14 @@ module gt_evb_out_cov
   c_fragment_cand_eight :
   cover property (taken && normal_q && beat_q == 4'(CandBeat) && !m_axis_tlast
                   && m_axis_tdata[31:24] == CAND_BLOCK_MARKER && m_axis_tdata[3:0] == 4'd8);
+
+  // channel timing
+  c_fragment_version_two :
+  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[VersionLsb+:4] == VersionTiming);
+  c_fragment_version_two_link_error :
+  cover property (block_header && timing_q && link_error);
+  c_fragment_version_two_truncated :
+  cover property (trailer && timing_q && m_axis_tdata[TruncatedBit]);
 
 endmodule
 

@@ -1,28 +1,33 @@
 module gt_l1b_slots_chk
   import gt_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               flush,
-    input logic               alloc,
-    input logic [ SLOT_W-1:0] alloc_slot,
-    input logic [EVENT_W-1:0] alloc_event,
-    input logic               free,
-    input logic               release_request,
-    input logic [ SLOT_W-1:0] head,
-    input logic [   SLOT_W:0] open_count,
-    input logic               bcast,
-    input logic [ SLOT_W-1:0] bcast_slot,
-    input logic               timeout,
-    input logic [ SLOT_W-1:0] timeout_slot,
-    input logic               bcast_out_valid,
-    input logic [ SLOT_W-1:0] bcast_out_slot,
-    input logic [EVENT_W-1:0] bcast_out_event,
-    input logic               flags_valid,
-    input logic [ SLOT_W-1:0] flags_slot,
-    input logic               bcast_waiting,
-    input logic               bcast_phase,
-    input logic               bcast_later_crossing
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          flush,
+    input logic                          alloc,
+    input logic            [ SLOT_W-1:0] alloc_slot,
+    input logic            [EVENT_W-1:0] alloc_event,
+    input logic                          free,
+    input logic                          release_request,
+    input logic            [ SLOT_W-1:0] head,
+    input logic            [   SLOT_W:0] open_count,
+    input logic                          bcast,
+    input logic            [ SLOT_W-1:0] bcast_slot,
+    input logic                          timeout,
+    input logic            [ SLOT_W-1:0] timeout_slot,
+    input logic                          bcast_out_valid,
+    input logic            [ SLOT_W-1:0] bcast_out_slot,
+    input logic            [EVENT_W-1:0] bcast_out_event,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the settings of the broadcast are checked against the configuration
+    input gt_slot_bcast_t                bcast_out,
+    input gt_readout_cfg_t               readout_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                          flags_valid,
+    input logic            [ SLOT_W-1:0] flags_slot,
+    input logic                          bcast_waiting,
+    input logic                          bcast_phase,
+    input logic                          bcast_later_crossing
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -146,6 +151,20 @@ module gt_l1b_slots_chk
       bcast_out_valid && !flush |-> bcast_out_event == ring_event_q[bcast_out_slot])
   else $error("slot %0d broadcast with another event", bcast_out_slot);
 
+  // settings of the cycle that fired the broadcast
+  bcast_settings_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && bcast_out_valid |-> bcast_out.zs_mode == $past(
+      readout_cfg.zs_mode
+  ) && bcast_out.zs_normal == $past(
+      readout_cfg.zs_normal
+  ) && bcast_out.zs_minimal == $past(
+      readout_cfg.zs_minimal
+  ) && bcast_out.time_cfg == $past(
+      readout_cfg.time_cfg
+  ))
+  else $error("slot %0d broadcast with settings other than the active ones", bcast_out_slot);
+
   // Flags committed since each slot was taken. The flags of a normal L1A
   // come in its own crossing and its broadcast waits for a later one, so the
   // flags-ready guard of the broadcast never holds it back.
@@ -189,6 +208,8 @@ bind gt_l1b_slots gt_l1b_slots_chk u_gt_l1b_slots_chk (
     .bcast_out_valid     (l1b_rin_bcast_valid),
     .bcast_out_slot      (l1b_rin_bcast.slot),
     .bcast_out_event     (l1b_rin_bcast.event_number),
+    .bcast_out           (l1b_rin_bcast),
+    .readout_cfg         (csr_readout_cfg),
     .flags_valid         (events_slots_flags_valid),
     .flags_slot          (events_slots_flags_slot),
     .bcast_waiting       (bcast_count_q < open_count_q),

@@ -248,6 +248,7 @@ def idle_inputs(dut):
     dut.l1b_evb_desc.value = 0
     dut.build_out_decision_valid.value = 0
     dut.build_out_decision.value = 0
+    dut.build_out_timing.value = 0
     dut.build_out_len_valid.value = 0
     dut.build_out_len.value = 0
     dut.build_out_beat_valid.value = 0

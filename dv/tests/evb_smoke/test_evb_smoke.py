@@ -4,12 +4,14 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from evb_ref import (BUILDERS, LINKS, OK, SLOTS, Config, block_beats, close_word, decide,
-                     decision_fields, entry_word, meta_word, random_event, readout_cfg)
+from evb_ref import (BUILDERS, LINKS, OK, SLOTS, TIME_FLAG, TIME_OFF, TIME_SUPPRESS,
+                     TIME_SUPPRESS_ALT, Config, bcast_word, block_beats,
+                     close_word, decide, decision_fields, entry_word, meta_word, random_event,
+                     readout_cfg)
 from unit_reset import start_in_reset
 
 CLOSE_W = 36
-META_W = 29
+META_W = 54
 ENTRY_W = 104
 RESYNC_BIT = 1
 OK_CLOSE_GAP = 12
@@ -33,8 +35,9 @@ class Event:
         self.number = number
         self.slot = slot
         self.links = links
+        self.timing = cfg.time_mode != TIME_OFF
         self.decision = decide(links, cfg)
-        self.blocks = [block_beats(b, links) for b in range(BUILDERS)]
+        self.blocks = [block_beats(b, links, self.timing) for b in range(BUILDERS)]
 
 
 class Bench:
@@ -66,6 +69,8 @@ class Bench:
         self.count = 0
         self.closes = {}
         self.link_free = [0] * LINKS
+        self.bcasts = deque()
+        self.timed = 0
         self.expect_decisions = deque()
         self.expect_blocks = [deque() for _ in range(BUILDERS)]
         self.current = [None] * BUILDERS
@@ -74,7 +79,8 @@ class Bench:
 
     async def start(self):
         await start_in_reset(self.dut, (
-            "tcd_timing", "csr_readout_cfg", "rin_evb_close", "rin_evb_close_valid", "rin_evb_meta",
+            "tcd_timing", "csr_readout_cfg", "l1b_rin_bcast", "l1b_rin_bcast_valid",
+            "rin_evb_close", "rin_evb_close_valid", "rin_evb_meta",
             "rin_evb_rd_gnt", "rin_evb_rd_valid", "rin_evb_rd_data", "rin_evb_rd_double",
             "out_build_decision_pop", "out_build_len_pop", "out_build_beat_ready"))
         await FallingEdge(self.dut.clk)
@@ -95,6 +101,10 @@ class Bench:
         self.events_made += 1
         self.slots[slot] = event
         self.slot_changed = True
+        # the slot is broadcast no later than the cycle of its first close
+        self.bcasts.append(bcast_word(slot, self.cfg.time_mode))
+        bcast_cycle = self.cycle + len(self.bcasts) - 1
+        self.timed += int(event.timing)
         self.expect_decisions.append(event)
         if not event.decision["reject"]:
             for b in range(BUILDERS):
@@ -106,7 +116,7 @@ class Bench:
                 offset = self.rng.randrange(4)
             elif early:
                 offset += 3 * spread
-            when = max(self.cycle + soonest + offset, self.link_free[index])
+            when = max(self.cycle + soonest + offset, self.link_free[index], bcast_cycle)
             while (when, index) in self.closes:
                 when += 1
             self.closes[(when, index)] = close_word(slot, link)
@@ -120,6 +130,11 @@ class Bench:
         cycle = self.cycle
 
         dut.tcd_timing.value = int(resync) << RESYNC_BIT
+
+        # one slot broadcast a cycle
+        dut.l1b_rin_bcast_valid.value = int(bool(self.bcasts))
+        if self.bcasts:
+            dut.l1b_rin_bcast.value = self.bcasts.popleft()
 
         # closes of this cycle, none in a resync cycle
         valid = 0
@@ -198,9 +213,7 @@ class Bench:
 
         if resync:
             self.do_resync()
-            dut.out_build_decision_pop.value = 0
-            dut.out_build_len_pop.value = 0
-            dut.out_build_beat_ready.value = 0
+            self.resync_outputs()
         else:
             self.output_side()
 
@@ -258,6 +271,12 @@ class Bench:
         dut.out_build_len_pop.value = len_pop
         dut.out_build_beat_ready.value = ready
 
+    def resync_outputs(self):
+        dut = self.dut
+        dut.out_build_decision_pop.value = 0
+        dut.out_build_len_pop.value = 0
+        dut.out_build_beat_ready.value = 0
+
     def settled(self):
         """Reads outputs that depend on this cycle's inputs."""
 
@@ -268,7 +287,8 @@ class Bench:
         """Reset in the middle of traffic, the readout inputs reset with the builder."""
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("rin_evb_close_valid", "rin_evb_rd_gnt", "rin_evb_rd_valid",
+        for name in ("l1b_rin_bcast_valid", "rin_evb_close_valid", "rin_evb_rd_gnt",
+                     "rin_evb_rd_valid",
                      "out_build_decision_pop", "out_build_len_pop", "out_build_beat_ready"):
             getattr(dut, name).value = 0
         for _ in range(cycles):
@@ -311,14 +331,17 @@ class Bench:
                 early = ()
                 if self.rng.random() < kwargs.get("early_rate", 0.0):
                     early = (self.rng.randrange(BUILDERS),)
-                self.add_event(random_event(self.rng, style, bad), early=early)
+                if "time_modes" in kwargs:
+                    self.cfg.time_mode = self.rng.choice(kwargs["time_modes"])
+                timing = self.cfg.time_mode != TIME_OFF
+                self.add_event(random_event(self.rng, style, bad, timing), early=early)
                 made += 1
                 wait = self.rng.randint(*gap)
             wait -= 1
             await self.step()
 
 
-WATCH = {"abort": 0, "skip": 0, "odd start": 0, "even start": 0}
+WATCH = {"abort": 0, "skip": 0, "odd start": 0, "even start": 0, "odd timed start": 0}
 
 
 async def watch_builders(dut):
@@ -332,7 +355,9 @@ async def watch_builders(dut):
             WATCH["abort"] += int(u.abort.value)
             WATCH["skip"] += int(u.skip.value)
             if int(u.load.value):
-                WATCH["odd start" if int(u.fifo_build_base.value) & 1 else "even start"] += 1
+                odd = int(u.fifo_build_base.value) & 1
+                WATCH["odd start" if odd else "even start"] += 1
+                WATCH["odd timed start"] += odd & int(u.timing_q.value)
 
 
 def filter_config(rng, enable=1):
@@ -361,6 +386,23 @@ async def random_traffic(dut):
 
 
 @cocotb.test(timeout_time=30, timeout_unit="us")
+async def timing_traffic(dut):
+    """Events with and without timing words side by side, with errors, rejects and backpressure."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 7)
+    await bench.start()
+    bench.set_config(filter_config(bench.rng))
+    seen = cocotb.start_soon(watch_builders(dut))
+    modes = (TIME_OFF, TIME_FLAG, TIME_SUPPRESS, TIME_SUPPRESS_ALT)
+    await bench.traffic(60, gap=(0, 60), early_rate=0.3, bad_rate=0.05, time_modes=modes)
+    await bench.drain()
+    seen.cancel()
+    dut._log.info(f"builder cases {WATCH}, {bench.timed} of 60 events with timing")
+    assert WATCH["odd timed start"] and WATCH["even start"]
+    assert 10 < bench.timed < 60, "too few events with or without timing to be a test"
+    assert bench.releases == 60 and bench.decided == 60
+
+
+@cocotb.test(timeout_time=30, timeout_unit="us")
 async def reject_under_backpressure(dut):
     """With the output stopped, rejected events still release their slots."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 1)
@@ -379,17 +421,18 @@ async def reject_under_backpressure(dut):
     assert bench.blocks_done == 0 and bench.decided == 20
 
 
-@cocotb.test(timeout_time=30, timeout_unit="us")
-async def full_block_fifo(dut):
-    """Large blocks fill a block FIFO, the builder waits for room, occupancy is exact."""
-    bench = Bench(dut, cocotb.RANDOM_SEED + 2)
+async def fill_block_fifo(dut, seed, time_mode):
+    bench = Bench(dut, seed)
     await bench.start()
-    bench.set_config(Config(enable=0))
+    bench.set_config(Config(enable=0, time_mode=time_mode))
+    timing = time_mode != TIME_OFF
+    # a row with every channel kept, two beats longer with timing words
+    block = 153 + 2 * int(timing)
     bench.frozen = True
     for _ in range(5):
         while not bench.free():
             await bench.step()
-        bench.add_event(random_event(bench.rng, "full", 0.0))
+        bench.add_event(random_event(bench.rng, "full", 0.0, timing))
         await bench.idle(30)
     for _ in range(2000):
         if bench.releases == 5:
@@ -399,18 +442,30 @@ async def full_block_fifo(dut):
     await bench.idle(10)
     held = bench.beats_held()
     occupancy = int(dut.evb_occupancy.value)
-    assert occupancy == max(held) == 5 * 153, f"occupancy {occupancy}, held {held}"
+    assert occupancy == max(held) == 5 * block, f"occupancy {occupancy}, held {held}"
 
     # two more do not fit, so their slots stay allocated
     for _ in range(2):
-        bench.add_event(random_event(bench.rng, "full", 0.0))
+        bench.add_event(random_event(bench.rng, "full", 0.0, timing))
     await bench.idle(800)
     assert bench.releases == 6, f"{bench.releases} releases with a full block FIFO"
-    assert int(dut.evb_occupancy.value) == 6 * 153
+    assert int(dut.evb_occupancy.value) == 6 * block
     bench.frozen = False
     await bench.drain()
     assert bench.releases == 7 and bench.blocks_done == 7 * BUILDERS
     assert int(dut.evb_occupancy.value) == 0
+
+
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def full_block_fifo(dut):
+    """Large blocks fill a block FIFO, the builder waits for room, occupancy is exact."""
+    await fill_block_fifo(dut, cocotb.RANDOM_SEED + 2, TIME_OFF)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def full_block_fifo_timing(dut):
+    """The same with timing words, 155 beats a block."""
+    await fill_block_fifo(dut, cocotb.RANDOM_SEED + 6, TIME_SUPPRESS)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="us")
@@ -420,24 +475,28 @@ async def build_rate(dut):
     The second pass refuses one read in three on every link, the most that the
     derandomizer writes can take.
     """
-    for periodic, least in ((False, 0.85), (True, 0.78)):
+    for periodic, least, time_mode in ((False, 0.85, TIME_OFF), (True, 0.78, TIME_OFF),
+                                       (True, 0.78, TIME_FLAG)):
         bench = Bench(dut, cocotb.RANDOM_SEED + 3)
         await bench.start()
-        bench.set_config(Config(enable=0))
+        bench.set_config(Config(enable=0, time_mode=time_mode))
         bench.refuse = 0.0
         bench.periodic = periodic
         bench.take = 1.0
-        bench.add_event(random_event(bench.rng, "full", 0.0), spread=0)
+        timing = time_mode != TIME_OFF
+        block = 153 + 2 * int(timing)
+        bench.add_event(random_event(bench.rng, "full", 0.0, timing), spread=0)
         await bench.drain()
         for b in range(BUILDERS):
             cycles = bench.length_seen[b] - bench.first_request[b]
-            rate = 153 / cycles
-            dut._log.info(f"writes every third cycle {periodic}, builder {b}: 153 beats in {cycles} cycles, "
-                          f"{rate:.2f} beats per cycle, streamed in {bench.stream_cycles[b]} cycles")
+            rate = block / cycles
+            dut._log.info(f"writes every third cycle {periodic}, timing {timing}, builder {b}: "
+                          f"{block} beats in {cycles} cycles, {rate:.2f} beats per cycle, "
+                          f"streamed in {bench.stream_cycles[b]} cycles")
             assert rate > least, f"builder {b} builds {rate:.2f} beats per cycle"
             # the length is taken a cycle ahead of the first beat
-            assert bench.stream_cycles[b] <= 153 + 2, \
-                f"builder {b} streamed 153 beats in {bench.stream_cycles[b]} cycles"
+            assert bench.stream_cycles[b] <= block + 2, \
+                f"builder {b} streamed {block} beats in {bench.stream_cycles[b]} cycles"
 
 
 @cocotb.test(timeout_time=30, timeout_unit="us")

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, Timer
 from packing import DESC, RECORD, TIMING, array_pack
 from structs import (
     BCAST, BUSY, CANDS, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
-    READOUT_CFG, READY, SRFLAGS, SUMS, TOWERS, WARNING,
+    READOUT_CFG, READY, SRFLAGS, SUMS, TIME_SETTINGS, TOWERS, WARNING,
 )
 
 ORBIT_LEN = 64
@@ -82,7 +82,7 @@ class Bench:
         dut.tcd_throttle.value = READY
         dut.csr_readout_cfg.value = READOUT_CFG.pack(
             latency=self.latency, zs_mode=self.zs[0], zs_normal=self.zs[1],
-            zs_minimal=self.zs[2], timeout=self.timeout_field)
+            zs_minimal=self.zs[2], timeout=self.timeout_field, time_cfg=TIME_SETTINGS)
         dut.csr_inject.value = 0
         for name in ("tpg_l1b", "tet_l1b", "srp_l1b", "clu_l1b"):
             getattr(dut, name + "_valid").value = 0
@@ -348,7 +348,7 @@ class Bench:
             got = BCAST.unpack(int(dut.l1b_rin_bcast.value))
             want = dict(slot=due["slot"], event_number=due["number"], bunch=due["bunch"],
                         flag=self.lookups[due["xing"]]["flag"], zs_mode=self.zs[0],
-                        zs_normal=self.zs[1], zs_minimal=self.zs[2])
+                        zs_normal=self.zs[1], zs_minimal=self.zs[2], time_cfg=TIME_SETTINGS)
             assert got == want, f"cycle {self.cycle}: broadcast {got} != {want}"
             due["broadcast"] = True
             self.bcasts += 1
