@@ -29,7 +29,7 @@ A normal event broadcasts its slot index, event number and bunch to every gt_rin
 Packet matching
 ---------------
 
-The front end sends one packet per L1A in order, including empty and lost events. A gt_rin compares the event number and bunch of each header with every slot that is open on its link. A slot is open on a link from its broadcast until that link closes it.
+The front end sends one packet per L1A in order, including empty and lost events. A gt_rin compares the event number and bunch of each header with every slot that is open on its link. A slot is open on a link from its broadcast until the packet in it ends or the link closes it. A packet ends in the cycle of its trailer, of a header marker inside it, or of the error that closes its slot. A packet that ends with a good trailer waits for its channel decisions before its slot closes, and a packet that ends in error closes its slot at once and drops its decisions in flight (see `Channel decisions`_).
 
 .. list-table::
    :header-rows: 1
@@ -48,27 +48,65 @@ The front end sends one packet per L1A in order, including empty and lost events
      - the packet is discarded and counted
    * - any header
      - filling a slot
-     - the slot is closed with a length error, then the header is matched as above
+     - the packet ends with a length error, then the header is matched as above
    * - trailer with a good length and CRC
      - filling a slot
-     - the slot is closed good
+     - the packet ends, and the slot is closed good when its last decision retires
    * - trailer with a length or CRC error
      - filling a slot
-     - the slot is closed with an error
+     - the packet ends, and the slot is closed with an error when its last decision retires
    * - the rest of a packet that was discarded, dropped or ended by a timeout
      - idle
      - discarded
    * - other words outside a packet
      - idle
      - discarded and counted
-   * - timeout of the oldest slot not closed on every link
+   * - timeout of the oldest slot that is still open on some link
      - open or filling that slot
-     - the slot is closed as timed out on each such link, and a link that was filling it drops the rest of the packet
+     - the slot is closed as timed out on each such link, and a link that was filling it drops the rest of the packet and the decisions in flight for the slot
    * - resync
-     - filling a slot
-     - the packet is dropped and the rest of it is discarded
+     - any
+     - the packet in progress and every decision in flight are dropped, and the rest of the packet is discarded
 
-A link writes its derandomizer only in the slot it is filling, so a timeout must stop the writes of a packet in progress. A header and a timeout of the same slot in one cycle may be applied in either order, and both orders are correct.
+A header is matched only with open slots, so a slot whose packet has ended is neither filled again nor closed as missing, and a timeout leaves it alone on that link. A header and a timeout of the same slot in one cycle may be applied in either order, and both orders are correct.
+
+Channel decisions
+-----------------
+
+Each channel of a packet enters the decision pipeline of its gt_rin with the slot index of the packet, and the decisions retire in channel order. A retiring decision writes the kept channel to the derandomizer and sets its bits in the masks of the slot. A slot therefore passes through the following states on each link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot state on a link
+     - Open for matching and timeout
+     - Entered
+     - Left
+   * - open
+     - yes
+     - on the broadcast
+     - on a match (filling), a younger match (missing) or a timeout
+   * - filling
+     - yes
+     - on the match of a header
+     - when the packet ends (ended after a good trailer with decisions in flight, closed at once otherwise), or on a timeout
+   * - ended
+     - no
+     - when the packet ends with a good trailer and decisions in flight
+     - closed good in the cycle its last decision retires
+   * - closed
+     - no
+     - on a close
+     - on the release
+
+The rules of the decision pipeline are the following.
+
+* A decision lands only in a slot that its link is filling or in which the packet has ended, and only for the packet that issued it.
+* The slot of an ended packet closes in the cycle its last decision retires, at most 8 cycles after the trailer. A packet that ends with a length or CRC error, or with a header marker, closes its slot with the error at once and drops its decisions in flight, as a timeout does.
+* A timeout or an error of a filling slot drops the decisions in flight for that slot in the same cycle, and a resync drops every decision in flight. Checking the slot state when a decision arrives is not enough, because the slot may have been released, broadcast again and matched by a new packet in between (counterexamples 7 and 8).
+* A slot closed as missing never has a decision in flight, because its link never filled it.
+
+The timeout and the resync drop their decisions at once, not when they arrive, so the protocol does not rely on a slot being broadcast again only after the decision pipeline has drained. Timing alone leaves almost no margin, because a decision can be in flight up to 8 cycles after a timeout at the start of a crossing, and the slot can be broadcast again at the start of the next crossing.
 
 Building, filtering and release
 -------------------------------
@@ -201,9 +239,15 @@ The model of the messages treats each of the following as an error, and none of 
    * - Message
      - Receiver state in which it is an error
    * - slot broadcast
-     - the derandomizer slot is not free, or the link is still writing it
+     - the derandomizer slot is not free, the link is still writing it, or a decision for it is in flight
    * - close from a gt_rin to its builder and the filter
-     - the slot is free, already closed on that link, passed by the builder or decided
+     - the slot is free, already closed on that link, passed by the builder or decided, or a decision for it is in flight on that link
+   * - close as missing
+     - the packet in the slot is filling or has ended
+   * - timeout of a slot on a link
+     - the packet in the slot has ended
+   * - channel decision landing
+     - the slot is filling or ended on that link with the packet of another event
    * - decision
      - a link has not closed the slot, the event is already decided, or a builder has already passed it
    * - packet header
@@ -213,7 +257,7 @@ The model of the messages treats each of the following as an error, and none of 
    * - builder pass
      - the event is undecided or already passed by that builder
    * - release
-     - a link has not closed the slot or is writing it
+     - a link has not closed the slot, is writing it or has a decision for it in flight
    * - fragment header
      - no L1A is pending, the event number differs, or a block belongs to another event
    * - change of the presented beat
@@ -226,7 +270,9 @@ Models
 
 The protocol is checked as two models, because one model of every unit did not finish in five minutes. ``model/event_protocol.m`` is the model of the messages between the slot ring, the readout inputs, the builders, the filter and the output handler. Each step of a unit is one atomic rule, and every interleaving is explored. ``model/event_output.m`` models the L1A FIFO, the decision queue, the run queue and the output handler cycle by cycle, with one rule per clock cycle chosen over every combination of fast command, tready and answer from the slot side.
 
-The two models meet at the decision queue and the block FIFOs. The message model proves that decisions arrive in event order, that blocks are published only for passed events and in event order, and that every normal event is eventually decided and has its blocks complete. The output model assumes exactly this of the slot side.
+In the message model the decision pipeline of each readout input is a queue with one entry per packet that has decisions in flight, oldest first. A channel of the filling packet adds an entry unless the newest entry is already that packet's, and the retirement of the oldest entry stands for the retirement of that packet's last decision in flight. Each entry also carries the event of its packet, which the design does not hold, so that a decision landing in the slot of another event is detected.
+
+The two models meet at the decision queue and the block FIFOs. The message model proves that decisions arrive in event order, that blocks are published only for passed events and in event order, and that every normal event is eventually decided and has its blocks complete. The output model assumes exactly this of the slot side. Channel timing only delays the close of a slot on a link, so it does not change what the output model assumes, and the output model was not changed for it.
 
 The output model runs at two sizes. ``event_output`` has several slots, L1A FIFO entries and L1As per run, and a run queue of 2. ``event_output_deep`` is the same source with the run queue of the design, 16 runs, which the make target produces by changing the constants. To stay within five minutes it has one slot, runs of one L1A and BUSY from the first L1A FIFO entry, so that at most one normal event waits, at the head of the FIFO.
 
@@ -254,9 +300,13 @@ The output model runs at two sizes. ``event_output`` has several slots, L1A FIFO
      - 2
      - 16
    * - L1As in flight
-     - 4 with a packet or fragment outstanding
+     - 3 with a packet or fragment outstanding
      - 6 without an accepted fragment header
      - 17 without an accepted fragment header
+   * - packets with decisions in flight
+     - 2 per link
+     - not modeled
+     - not modeled
    * - L1As between two resets of the event number
      - not modeled, events are matched by identity
      - 3, and 2 more lost
@@ -268,13 +318,15 @@ The properties checked are the following.
 * Every fragment carries its own L1A's event number, except a lost or flushed fragment marked renumbered. A fragment selected before a merge carries no mark and its own number.
 * The unflushed runs hold exactly the L1A FIFO entries and the lost L1As, lost L1As occur only after a loss since the last resync, flushed runs precede unflushed ones, and every run but the oldest starts at event 0.
 * A slot is owned by at most one event, a free slot is free in every derandomizer, and a link writes only the slot it fills.
+* Every decision in flight belongs to a slot that its link is filling or in which the packet has ended, for the event of that slot, and the entries of a link are in event order. An ended slot always has a decision in flight.
+* A slot whose packet has ended on a link is never matched, closed as missing or timed out on that link.
 * Blocks wait in event order and only for passed events, and a normal fragment takes the blocks of its own event.
 * The presented beat does not change under backpressure.
-* Nothing deadlocks. In every state that has not drained, a drain step is possible without further fast commands: a packet, a timeout, a decision, a block or a fragment in the message model, and a cycle with a ready output and the slot side answering in the output model. In the output model every such cycle also lowers a measure of the outstanding work, so draining always ends. In the message model this follows from the rules and is not checked, because each drain step moves a front end, a link, the filter, a builder or the output handler forward and only an L1A or a resync moves one back.
+* Nothing deadlocks. In every state that has not drained, a drain step is possible without further fast commands: a packet, a timeout, a channel decision, a filter decision, a block or a fragment in the message model, and a cycle with a ready output and the slot side answering in the output model. In the output model every such cycle also lowers a measure of the outstanding work, so draining always ends. In the message model this follows from the rules and is not checked, because each drain step moves a front end, a link, a decision pipeline, the filter, a builder or the output handler forward and only an L1A, a resync or a channel of a filling packet moves one back.
 
-Cover points show that the message model reaches all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held and a packet in progress into a younger slot. Both sizes of the output model reach lost, reject, flushed and truncated fragments, a lost fragment after the L1A FIFO has drained, flush runs of two resyncs, a lost L1A after an event-counter reset with the L1A FIFO full, a full run queue with every L1A FIFO entry in use, a merge of flushed runs, a join of the newest unflushed run, a renumbered empty fragment, and renumbered lost and flushed fragments whose numbers are not their own.
+Cover points show that the message model reaches all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held, a packet in progress into a younger slot, a packet filling while the previous one on its link waits for its decisions, two ended slots on one link, both pipeline entries of a link in use and a timeout of a filling slot with decisions in flight. Both sizes of the output model reach lost, reject, flushed and truncated fragments, a lost fragment after the L1A FIFO has drained, flush runs of two resyncs, a lost L1A after an event-counter reset with the L1A FIFO full, a full run queue with every L1A FIFO entry in use, a merge of flushed runs, a join of the newest unflushed run, a renumbered empty fragment, and renumbered lost and flushed fragments whose numbers are not their own.
 
-Results of ``make model``, which took 4 min 21 s in all on an 8-core machine that other jobs were loading to a load average of about 25:
+Results of ``make model`` on an 8-core machine that other jobs were loading to a load average of about 20:
 
 .. list-table::
    :header-rows: 1
@@ -285,22 +337,22 @@ Results of ``make model``, which took 4 min 21 s in all on an 8-core machine tha
      - Run time
      - Result
    * - event_protocol
-     - 783,765
-     - 7,302,975
-     - 89 s
+     - 273,852
+     - 2,605,446
+     - 8 s
      - no error, every cover point reached
    * - event_output
      - 618,073
      - 9,006,886
-     - 73 s
+     - 14 s
      - no error, every cover point reached
    * - event_output_deep
      - 347,598
      - 5,124,168
-     - 81 s
+     - 35 s
      - no error, every cover point reached
 
-The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. A single run of event_protocol with 5 L1As in flight explored 3,664,941 states in 54 s, using 405 s of processor time, without an error. That size is not kept in the make target, because it can exceed five minutes on a loaded machine. For the same reason ``event_output_deep`` keeps runs of one L1A: with runs of two L1As and an L1A FIFO of 2, an earlier version of it had not finished after 4 min at a load average of about 20.
+The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. It runs event_protocol with 3 L1As in flight. Before an error was made to close its slot at once, a single run with 4 L1As in flight explored 3,548,277 states in 112 s, using 466 s of processor time, with no violation and every cover point reached. That size is not kept in the make target, because another run of it took 568 s at a load average of about 28. For the same reason ``event_output_deep`` keeps runs of one L1A: with runs of two L1As and an L1A FIFO of 2, an earlier version of it had not finished after 4 min at a load average of about 20. A run of event_protocol with 4 L1As in flight and one packet per link with decisions in flight explored 2,539,626 states in 271 s with no violation. It is not much smaller and cannot reach two ended slots on one link, so it is not kept either.
 
 What the models leave out
 -------------------------
@@ -308,6 +360,7 @@ What the models leave out
 * The data. Samples, zero suppression, sums, CRC values and block contents are not modeled. A corrupted event number with a good CRC that matches a younger open slot closes the own slot as missing and fills the younger slot with the wrong data. The protocol stays in step, but the data error is not detected.
 * The event number and bunch of a packet. The message model matches a packet on its event, assuming that no two events in flight share both event number and bunch. In the output model event numbers wrap one above the largest number that an L1A can take (6, and 3 at the deep size), so only the numbers of renumbered fragments ever wrap, as they do at ``2**24`` in the design.
 * The kind of a bad close. Missing, timed-out, CRC and length errors behave the same in the protocol and are modeled as one bad state. Only the per-link status in the block header differs.
+* The channels and the time of the decision pipeline. A packet has any number of channels, and only the retirement of its last decision in flight is a step, because earlier retirements change nothing in the protocol. The bound of 8 cycles is replaced by at most two packets per link with decisions in flight, so the first channel of a third packet waits until the oldest retires. The design can hold decisions of three packets only when the middle one is ended by a header marker a few words after its own header, and that case is left out. The channel buffer, the settings that travel with the broadcast and the late mask are data and are not modeled.
 * Builder timing. Abort and skip are the same step, a builder owns one link, blocks have no length, and a block FIFO never fills, so the stall at 1,024 beats is not modeled. A slot is released in the same step as its last pass or decision.
 * In the output model, the slot side is reduced to decisions and block completions in event order, and the slots in use are counted from undecided and unfinished passed events. The throttle is BUSY only from the L1A FIFO fill, and FULL from a loss or a full run queue. WARNING, the other occupancies and the hysteresis of the levels are not modeled. A fast command may arrive in any cycle, not only once per crossing, which includes every real timing. A normal fragment has one body beat.
 * The ``RUN_MERGES`` counter and its interrupt, and the window of 8 cycles in which a fragment may or may not carry the mark. The model reads the mark when it selects a fragment, before the L1A of the same cycle, and checks that a fragment without the mark carries its own number.
@@ -340,6 +393,44 @@ Each counterexample below is to be an RTL test. The stimulus is given at the mod
      - As for counterexample 2.
 
 Counterexample 2 was found while a lost L1A could still start a run after an event-counter reset. Now that the reset is deferred after a loss, the same overflow needs 16 event-counter resets, each followed by an L1A that takes an L1A FIFO entry, which the 64-entry FIFO of the design allows. With the rules stated above, neither size of the output model found a counterexample.
+
+The counterexamples below were found by the message model for channel timing. Counterexamples 4 to 6 come from a run in which a slot stayed open until its last decision retired, and they reproduce the back-to-back failure that led to the ended state. Counterexamples 7 and 8 come from a run in which a timeout and a resync left their decisions in flight to be dropped on arrival. Each is to be a case of the top-level test ``readout_timing_cases``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Stimulus in the model
+     - What failed
+     - Rule change
+     - Test case
+   * - 4
+     - Two L1As with free slots. On one link, the header of the first event, one channel, then the header of the second event while that channel's decision is in flight.
+     - The header marker ended the first packet, and the match of the second closed the first slot as missing.
+     - A packet leaves the open set in the cycle it ends.
+     - ``header_marker_in_flight``: a header marker right after a channel of packet k, starting packet k + 1. Slot k closes with a length error and is not counted in ``MISSING``, and k + 1 is whole.
+   * - 5
+     - Two L1As with free slots. On one link, the header of the first event, one channel, its trailer, and at once the header of the second event.
+     - The first slot was closed as missing although its packet had ended.
+     - As for counterexample 4.
+     - ``back_to_back_late_last``: L1As 3 crossings apart with packets back to back on every link and an out-of-time channel last in each packet. Nothing is counted in ``MISSING`` and every fragment is whole.
+   * - 6
+     - Three L1As with free slots. Link 0 takes the header of the first event and one channel, then the header of the second, while link 1 has not sent the first. The first slot then times out.
+     - The timeout closed the ended packet of link 0 as timed out.
+     - A timeout leaves a slot alone on a link where its packet has ended.
+     - ``timeout_after_end``: the slot's timeout in the cycle after its trailer on one link, and after a header marker on another, with decisions in flight and a third link silent. Only the silent link is counted in ``TIMEOUT``, and the other two close normally and with a length error.
+   * - 7
+     - Slot 0 is filling on link 0 with a decision in flight when it times out. The event is passed, released and sent, two more L1As bring the ring back to slot 0, and link 0 matches a packet in slot 0 before the decision retires.
+     - The decision of the timed-out packet landed in slot 0 under the new packet.
+     - A timeout drops the decisions in flight for its slot in the same cycle.
+     - ``timeout_mid_packet_reuse``: a slot times out in mid-packet with a channel in the decision pipeline, is opened again as early as the ring allows and is matched at once. The new event holds none of the timed-out packet's channels.
+   * - 8
+     - One L1A, then on link 0 its header and one channel, then a resync, two L1As and on link 0 a packet that matches the second of them.
+     - Slot 0, opened again after the resync, was closed as missing while the decision from before the resync still counted against it.
+     - A resync drops every decision in flight.
+     - ``resync_in_flight``: a resync with a channel in the decision pipeline, an L1A in the resync crossing and the packet of event 0 at once. Event 0 is whole and holds no channel of the dropped packet.
+
+With the rules stated above, the message model found no counterexample.
 
 Each of the following rules was removed from a model once, and the model then failed with the stated property. These sequences are RTL tests of the rules. The top-level test ``readout_runs`` runs the join and merge sequences at the sizes of the design, with sixteen event-counter resets and then four resyncs, each followed by an L1A, while tready is held low. It also runs the lost-L1A rules, with the L1A FIFO drained while FULL and event-counter resets that wait for the resync.
 

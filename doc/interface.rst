@@ -523,7 +523,7 @@ Front ends keep bit 15 of every sample clear, so that no data word carries a mar
 Packet checks
 ~~~~~~~~~~~~~
 
-When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until its packet ends or the link closes it. A packet ends in the cycle of its trailer, of a header marker inside it, or of the error that closes its slot. From then on its slot takes part in no match and no timeout. A packet that ends with a good trailer closes its slot normally once the last channel decision of the packet has retired (see `Channel timing`_), at most 8 cycles after the trailer, so a packet that follows at once never closes the previous slot as missing. A packet that ends in error closes its slot with that error at once, and the decisions of its channels still in flight are dropped.
+When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until its packet ends or the link closes it. A packet ends in the cycle of its trailer, of a header marker inside it, or of the error that closes its slot. From then on its slot takes part in no match and no timeout. A packet that ends with a good trailer closes its slot normally once the last channel decision of the packet has retired (see `Channel timing`_), at most 8 cycles after the trailer, so a packet that follows at once never closes the previous slot as missing. A packet that ends in error closes its slot with that error at once, and the decisions of its channels still in flight are dropped. A timeout of a slot whose packet is in progress, and a resync, drop the decisions in flight in the same cycle, so no decision ever reaches a slot opened later.
 
 .. list-table::
    :header-rows: 1

@@ -2,7 +2,9 @@
 const
   LINKS: 2;
   SLOTS: 3;
-  HISTORY: 4;
+  HISTORY: 3;
+  -- packets per link with channel decisions in flight
+  DECIDING: 2;
 
 type
   -- builder b owns link b
@@ -11,9 +13,13 @@ type
   ring_count_t: 0..SLOTS;
   event_t: 0..HISTORY-1;
   event_count_t: 0..HISTORY;
+  decision_index_t: 0..DECIDING-1;
+  decision_count_t: 0..DECIDING;
 
   -- good is a clean trailer, bad is missing, timed out, CRC or length error
-  link_state_t: enum { LINK_FREE, LINK_OPEN, LINK_FILLING, LINK_GOOD, LINK_BAD };
+  -- an ended packet waits for its channel decisions before it closes
+  link_state_t: enum { LINK_FREE, LINK_OPEN, LINK_FILLING,
+                       LINK_ENDED, LINK_GOOD, LINK_BAD };
   decision_t: enum { DECIDE_NONE, DECIDE_PASS, DECIDE_REJECT };
   event_kind_t: enum { EVENT_NORMAL, EVENT_NO_DATA };
 
@@ -29,9 +35,19 @@ type
     passed: array [link_t] of boolean;
   end;
 
+  -- one entry per packet whose decisions are in flight, oldest first
+  -- event is not in the design, it tells whose packet the decisions came
+  -- from, and HISTORY marks an event whose fragment has been sent
+  channel_t: record
+    target: slot_t;
+    event: event_count_t;
+  end;
+
   rin_t: record
     filling: boolean;
     target: slot_t;
+    pipe: array [decision_index_t] of channel_t;
+    pipe_count: decision_count_t;
   end;
 
   block_fifo_t: record
@@ -70,6 +86,29 @@ begin
   return state = LINK_GOOD | state = LINK_BAD;
 end;
 
+function ended(state: link_state_t): boolean;
+begin
+  return state = LINK_ENDED;
+end;
+
+-- slots that a header is matched with and that can time out
+function in_open_set(state: link_state_t): boolean;
+begin
+  return state = LINK_OPEN | state = LINK_FILLING;
+end;
+
+function decisions_pending(l: link_t; s: slot_t): boolean;
+begin
+  for i: decision_index_t do
+    if i < rin[l].pipe_count then
+      if rin[l].pipe[i].target = s then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
 function decision_of(s: slot_t): decision_t;
 begin
   return event[slot[s].event].decision;
@@ -103,7 +142,7 @@ function timeout_position(): ring_count_t;
 begin
   for position: slot_t do
     if position < ring_count then
-      if exists l: link_t do !closed(slot[ring_slot(position)].link[l]) endexists then
+      if exists l: link_t do in_open_set(slot[ring_slot(position)].link[l]) endexists then
         return position;
       endif;
     endif;
@@ -160,6 +199,19 @@ begin
         endif;
       endfor;
     endfor;
+    for l: link_t do
+      for i: decision_index_t do
+        if i < rin[l].pipe_count then
+          if rin[l].pipe[i].event != HISTORY then
+            if rin[l].pipe[i].event < low then
+              rin[l].pipe[i].event := HISTORY;
+            else
+              rin[l].pipe[i].event := rin[l].pipe[i].event - low;
+            endif;
+          endif;
+        endif;
+      endfor;
+    endfor;
     event_count := event_count - low;
     out_next := out_next - low;
     for l: link_t do
@@ -189,6 +241,9 @@ begin
             if rin[l].target = s then
               error "release of a slot that a link writes";
             endif;
+          endif;
+          if decisions_pending(l, s) then
+            error "release of a slot with decisions in flight";
           endif;
           slot[s].link[l] := LINK_FREE;
         endfor;
@@ -221,6 +276,9 @@ begin
       if rin[l].target = s then
         error "slot broadcast while the link writes it";
       endif;
+    endif;
+    if decisions_pending(l, s) then
+      error "slot broadcast with decisions in flight for it";
     endif;
     slot[s].link[l] := LINK_OPEN;
   endfor;
@@ -285,7 +343,66 @@ begin
   if decision_of(s) != DECIDE_NONE then
     error "close after the filter decided the event";
   endif;
+  if decisions_pending(l, s) then
+    error "close while channel decisions for the slot are in flight";
+  endif;
   slot[s].link[l] := state;
+end;
+
+procedure rin_close_missing(l: link_t; s: slot_t);
+begin
+  if ended(slot[s].link[l]) then
+    error "slot closed as missing after its packet ended";
+  endif;
+  if slot[s].link[l] != LINK_OPEN then
+    error "slot closed as missing while its packet is in progress";
+  endif;
+  rin_close(l, s, LINK_BAD);
+end;
+
+-- a timeout or an error drops the decisions in flight for its slot
+procedure rin_drop_decisions(l: link_t; s: slot_t);
+var kept: decision_count_t;
+begin
+  kept := 0;
+  for i: decision_index_t do
+    if i < rin[l].pipe_count then
+      if rin[l].pipe[i].target != s then
+        rin[l].pipe[kept] := rin[l].pipe[i];
+        kept := kept + 1;
+      endif;
+    endif;
+  endfor;
+  for i: decision_index_t do
+    if i >= kept then
+      undefine rin[l].pipe[i];
+    endif;
+  endfor;
+  rin[l].pipe_count := kept;
+end;
+
+-- the packet ends on its trailer, a header marker inside it or an error
+procedure rin_end(l: link_t; good: boolean);
+var s: slot_t;
+begin
+  if !rin[l].filling then
+    error "end of a packet with no packet in progress";
+  endif;
+  s := rin[l].target;
+  if slot[s].link[l] != LINK_FILLING then
+    error "end of a packet in a slot that is not filling";
+  endif;
+  rin[l].filling := false;
+  undefine rin[l].target;
+  if !good then
+    -- an error closes at once and drops the packet's decisions in flight
+    rin_drop_decisions(l, s);
+    rin_close(l, s, LINK_BAD);
+  elsif decisions_pending(l, s) then
+    slot[s].link[l] := LINK_ENDED;
+  else
+    rin_close(l, s, LINK_GOOD);
+  endif;
 end;
 
 -- numbered is false for a header whose number matches no event
@@ -295,9 +412,7 @@ var s: slot_t;
 begin
   -- a header inside a packet ends it with a length error
   if rin[l].filling then
-    rin_close(l, rin[l].target, LINK_BAD);
-    rin[l].filling := false;
-    undefine rin[l].target;
+    rin_end(l, false);
   endif;
 
   found := ring_count;
@@ -305,7 +420,7 @@ begin
     for position: slot_t do
       if position < ring_count & found = ring_count then
         s := ring_slot(position);
-        if slot[s].link[l] = LINK_OPEN & slot[s].event = e then
+        if in_open_set(slot[s].link[l]) & slot[s].event = e then
           found := position;
         endif;
       endif;
@@ -317,8 +432,8 @@ begin
     for position: slot_t do
       if position < found then
         s := ring_slot(position);
-        if slot[s].link[l] = LINK_OPEN then
-          rin_close(l, s, LINK_BAD);
+        if in_open_set(slot[s].link[l]) then
+          rin_close_missing(l, s);
         endif;
       endif;
     endfor;
@@ -332,24 +447,81 @@ begin
   endif;
 end;
 
+function channel_can_enter(l: link_t): boolean;
+begin
+  if !rin[l].filling then
+    return false;
+  endif;
+  if rin[l].pipe_count = 0 then
+    return true;
+  endif;
+  return rin[l].pipe[rin[l].pipe_count - 1].target != rin[l].target
+         & rin[l].pipe_count < DECIDING;
+end;
+
+procedure rin_channel(l: link_t);
+var s: slot_t;
+begin
+  if !rin[l].filling then
+    error "channel with no packet in progress";
+  endif;
+  if rin[l].pipe_count = DECIDING then
+    error "channel into a full decision pipeline";
+  endif;
+  s := rin[l].target;
+  rin[l].pipe[rin[l].pipe_count].target := s;
+  rin[l].pipe[rin[l].pipe_count].event := slot[s].event;
+  rin[l].pipe_count := rin[l].pipe_count + 1;
+end;
+
+-- the last decision of the oldest packet in flight retires, and its kept
+-- channels are written to the derandomizer and the masks of its slot
+procedure rin_retire(l: link_t);
+var channel: channel_t;
+    s: slot_t;
+begin
+  if rin[l].pipe_count = 0 then
+    error "decision retired from an empty pipeline";
+  endif;
+  channel := rin[l].pipe[0];
+  for i: decision_index_t do
+    if i + 1 < rin[l].pipe_count then
+      rin[l].pipe[i] := rin[l].pipe[i + 1];
+    endif;
+  endfor;
+  rin[l].pipe_count := rin[l].pipe_count - 1;
+  undefine rin[l].pipe[rin[l].pipe_count];
+
+  s := channel.target;
+  if slot[s].link[l] = LINK_FILLING | ended(slot[s].link[l]) then
+    if slot[s].event != channel.event then
+      error "decision landed in the slot of another event";
+    endif;
+
+    -- the last decision publishes an ended slot
+    if !decisions_pending(l, s) then
+      if slot[s].link[l] = LINK_ENDED then
+        rin_close(l, s, LINK_GOOD);
+      endif;
+    endif;
+  endif;
+end;
+
 procedure rin_trailer(l: link_t; good: boolean);
 begin
   if !rin[l].filling then
     error "trailer with no packet in progress";
   endif;
-  if good then
-    rin_close(l, rin[l].target, LINK_GOOD);
-  else
-    rin_close(l, rin[l].target, LINK_BAD);
-  endif;
-  rin[l].filling := false;
-  undefine rin[l].target;
+  rin_end(l, good);
 end;
 
 procedure slot_timeout(s: slot_t);
 begin
   for l: link_t do
-    if !closed(slot[s].link[l]) then
+    if in_open_set(slot[s].link[l]) then
+      if ended(slot[s].link[l]) then
+        error "slot timed out after its packet ended";
+      endif;
       if slot[s].link[l] = LINK_FILLING then
         if !rin[l].filling then
           error "filling slot with no packet in progress";
@@ -360,6 +532,7 @@ begin
         rin[l].filling := false;
         undefine rin[l].target;
       endif;
+      rin_drop_decisions(l, s);
       rin_close(l, s, LINK_BAD);
     endif;
   endfor;
@@ -430,7 +603,8 @@ ruleset normal: boolean do
 endruleset;
 
 rule "resync"
-  ring_count > 0 | exists l: link_t do rin[l].filling endexists
+  ring_count > 0
+  | exists l: link_t do rin[l].filling | rin[l].pipe_count > 0 endexists
   | exists i: event_t do
       i >= out_next & i < event_count & event[i].kind = EVENT_NORMAL
     endexists
@@ -458,10 +632,12 @@ begin
     undefine block[b].event;
   endfor;
 
-  -- packets in progress are dropped
+  -- packets in progress and their decisions are dropped
   for l: link_t do
     rin[l].filling := false;
     undefine rin[l].target;
+    rin[l].pipe_count := 0;
+    undefine rin[l].pipe;
   endfor;
 end;
 
@@ -509,6 +685,24 @@ ruleset l: link_t do
       rin_trailer(l, good);
     end;
   endruleset;
+endruleset;
+
+-- decision pipeline of each readout input, in channel order
+
+ruleset l: link_t do
+  rule "channel enters the decision pipeline"
+    channel_can_enter(l)
+  ==>
+  begin
+    rin_channel(l);
+  end;
+
+  rule "channel decision retires"
+    rin[l].pipe_count > 0
+  ==>
+  begin
+    rin_retire(l);
+  end;
 endruleset;
 
 -- readout inputs, oldest slot first
@@ -601,6 +795,8 @@ begin
     front_next[l] := 0;
     rin[l].filling := false;
     undefine rin[l].target;
+    rin[l].pipe_count := 0;
+    undefine rin[l].pipe;
     block[l].count := 0;
     undefine block[l].event;
   endfor;
@@ -625,9 +821,27 @@ invariant "slot ownership"
 
 invariant "a link writes only the slot it fills"
   forall l: link_t do
-    rin[l].filling ->
-      (allocated(rin[l].target) & slot[rin[l].target].link[l] = LINK_FILLING)
+    (rin[l].filling ->
+       (allocated(rin[l].target) & slot[rin[l].target].link[l] = LINK_FILLING))
+    & forall s: slot_t do
+        slot[s].link[l] = LINK_FILLING -> (rin[l].filling & rin[l].target = s)
+      endforall
   endforall;
+
+invariant "decisions in flight belong to a filling or ended slot of their own event"
+  forall l: link_t do forall i: decision_index_t do
+    i < rin[l].pipe_count ->
+      (allocated(rin[l].pipe[i].target)
+       & (slot[rin[l].pipe[i].target].link[l] = LINK_FILLING
+          | ended(slot[rin[l].pipe[i].target].link[l]))
+       & slot[rin[l].pipe[i].target].event = rin[l].pipe[i].event
+       & (i > 0 -> rin[l].pipe[i - 1].event < rin[l].pipe[i].event))
+  endforall endforall;
+
+invariant "an ended slot waits only for its decisions"
+  forall s: slot_t do forall l: link_t do
+    ended(slot[s].link[l]) -> decisions_pending(l, s)
+  endforall endforall;
 
 invariant "blocks wait in event order for passed events"
   forall b: link_t do forall i: event_t do
@@ -640,7 +854,9 @@ invariant "blocks wait in event order for passed events"
 
 invariant "a state that has not drained can take a drain step"
   (out_next = event_count & ring_count = 0)
-  | exists l: link_t do front_next[l] < event_count | rin[l].filling endexists
+  | exists l: link_t do
+      front_next[l] < event_count | rin[l].filling | rin[l].pipe_count > 0
+    endexists
   | can_send() | can_time_out() | can_decide()
   | exists l: link_t do can_publish(l) | can_drop_block(l) endexists;
 
@@ -663,4 +879,27 @@ cover "reject sent while its builders still hold the slot"
 cover "packet in progress into a younger slot"
   exists l: link_t do
     rin[l].filling & rin[l].target != ring_head
+  endexists;
+
+cover "next packet filling while the previous one waits for its decisions"
+  exists l: link_t do
+    rin[l].filling
+    & exists s: slot_t do ended(slot[s].link[l]) endexists
+  endexists;
+
+cover "two ended slots on one link"
+  exists l: link_t do
+    exists s: slot_t do exists t: slot_t do
+      s != t & ended(slot[s].link[l]) & ended(slot[t].link[l])
+    endexists endexists
+  endexists;
+
+cover "every packet entry of the decision pipeline in use"
+  exists l: link_t do rin[l].pipe_count = DECIDING endexists;
+
+cover "timeout of a filling slot with decisions in flight"
+  exists l: link_t do
+    rin[l].filling & decisions_pending(l, rin[l].target)
+    & timeout_position() < ring_count
+    & ring_slot(timeout_position()) = rin[l].target
   endexists;

@@ -5,10 +5,11 @@ from dataclasses import dataclass, field
 from .fragments import (
     CAND_BAD, CAND_SINGLE, CLOSE_OK, EMPTY, EVENT_MASK, FIRST_BLOCK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST,
     MAX_CANDIDATES, NORMAL, PRIM_BAD, PRIM_SINGLE, RECORD_STATUS, REJECTED, RENUMBERED, TYPE_NAMES,
-    TriggerRecord, data_block, decide, describe, flag_block, fragment, structure_errors, truncated, words_of,
+    VERSION, VERSION_TIMING, TriggerRecord, data_block, decide, describe, flag_block, fragment, structure_errors,
+    truncated, words_of,
 )
 from .halo import selective_flags
-from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, ReadoutLink, Slot
+from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, TIME_OFF, ReadoutLink, Slot
 from .runs import RunQueue
 from .timing import CYCLES_PER_XING, ECR, L1A, RESYNC
 
@@ -422,7 +423,8 @@ class ReadoutModel:
         if kind == EMPTY:
             self.counters.empty += 1
             return
-        settings = self.registers.suppression(t + CYCLES_PER_XING + 1)
+        # the slot opens in phase 3 of the next crossing, after the apply of a BC0 in it
+        settings = self.registers.suppression(t + CYCLES_PER_XING + 3)
         timeout = max(self.registers.field("RIN_TIMEOUT", "VALUE", t), 2)
         event.slot = Slot(
             event=event.number,
@@ -523,13 +525,13 @@ class ReadoutModel:
 
     # expected beats
 
-    def _emit(self, event, kind, bunch=0, orbit=0, status=0, body=()):
+    def _emit(self, event, kind, bunch=0, orbit=0, status=0, body=(), version=VERSION):
         """Expected beats, with the renumbered mark as the run queue gives it."""
         number = event.number if event.out_number is None else event.out_number
         mark = RENUMBERED if event.renumbered else 0
-        event.beats = fragment(number, kind, bunch, orbit, status | mark, body)
+        event.beats = fragment(number, kind, bunch, orbit, status | mark, body, version)
         if event.mark_either:
-            event.alternative = fragment(number, kind, bunch, orbit, status | (mark ^ RENUMBERED), body)
+            event.alternative = fragment(number, kind, bunch, orbit, status | (mark ^ RENUMBERED), body, version)
 
     def _build(self, event):
         if event.resolved == "flushed":
@@ -559,6 +561,7 @@ class ReadoutModel:
                 result = entry[2]
                 counters = self.links[link].counters
                 counters.timeout += 1 if result.status != CLOSE_OK else -1
+                counters.listed += len(result.late) if result.status == CLOSE_OK else -len(entry[0].late)
                 event.notes.append(f"link {link} closed either way, the design chose {result.status}")
             if (event.ordinal, link) in self.ded and result.status == CLOSE_OK and result.kept:
                 result.ded = True
@@ -580,10 +583,12 @@ class ReadoutModel:
             event.expected_kind = REJECTED
             self._emit(event, REJECTED, crossing.bunch, crossing.orbit, status | decision.status)
             return
+        timing = slot.settings.time_mode != TIME_OFF
         body = event.record.trigger_block() + flag_block(event.record, decision) + event.record.candidate_block()
         for builder in range(4):
-            body += data_block(builder, results[8 * builder:8 * builder + 8])
-        self._emit(event, NORMAL, crossing.bunch, crossing.orbit, status | decision.status, body)
+            body += data_block(builder, results[8 * builder:8 * builder + 8], timing)
+        self._emit(event, NORMAL, crossing.bunch, crossing.orbit, status | decision.status, body,
+                   VERSION_TIMING if timing else VERSION)
 
     @staticmethod
     def _block_status(observed):
