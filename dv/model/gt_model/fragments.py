@@ -15,8 +15,9 @@ CANDIDATE_BEATS = 2
 MAX_CANDIDATES = 8
 CANDIDATE_BLOCK = 1 + TRIGGER_BEATS + FLAG_BEATS
 FIRST_BLOCK = CANDIDATE_BLOCK + CANDIDATE_BEATS
-# format version of the layout with the candidate block
+# format version of the layout with the candidate block, and of a normal fragment with timing words
 VERSION = 1
+VERSION_TIMING = 2
 ENERGY_MAX = (1 << 28) - 1
 
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
@@ -119,12 +120,19 @@ class LinkResult:
     forced: int = 0
     others: int = 0
     ded: bool = False
+    late: list = field(default_factory=list)
 
     @property
     def kept_mask(self):
         if self.status != CLOSE_OK:
             return 0
         return sum(1 << c for c in self.kept)
+
+    @property
+    def late_mask(self):
+        if self.status != CLOSE_OK:
+            return 0
+        return sum(1 << c for c in self.late)
 
 
 @dataclass
@@ -173,10 +181,12 @@ def decide(links, pedestal, threshold_loss, low, high, enabled):
     )
 
 
-def data_block(builder, links):
-    """links: the 8 LinkResults of the row."""
+def data_block(builder, links, timing=False):
+    """links: the 8 LinkResults of the row; timing adds the late masks of a version 2 fragment."""
     status = pack_fields([r.status for r in links], 2)
     towers = [((r.flag & 3) << 30) | (int(r.ded) << 29) | r.kept_mask for r in links]
+    if timing:
+        towers += [r.late_mask for r in links]
     channels = []
     for r in links:
         if r.status != CLOSE_OK:
@@ -315,8 +325,9 @@ def structure_errors(frag):
         errors.append(f"trailer CRC {tail[0]:#010x}, zlib.crc32 gives {crc32_beats(frag.beats[:-1]):#010x}")
     if tail[2] & ~1 or tail[3]:
         errors.append("trailer words 2 and 3 carry other bits")
-    if (head[1] >> 25) & 0xF != VERSION:
-        errors.append(f"header version {(head[1] >> 25) & 0xF}")
+    version = (head[1] >> 25) & 0xF
+    if version != VERSION and not (version == VERSION_TIMING and head[1] >> 29 == NORMAL):
+        errors.append(f"header version {version}")
     if (head[1] >> 12) & 0x1FFF or head[3] >> 28:
         errors.append("header reserved bits set")
     return errors

@@ -14,6 +14,9 @@ SAMPLE_MAX = 0x7FFF
 
 FLAG_LOW, FLAG_MEDIUM, FLAG_HIGH_NB, FLAG_FORCED = range(4)
 ZS_OFF, ZS_GLOBAL = 0, 1
+TIME_OFF, TIME_FLAG, TIME_SUPPRESS = 0, 1, 2
+# window bounds are in 1/32 of a sample
+TIME_SCALE = 32
 
 # a trailer this close to its slot's timeout may close either way
 TIMEOUT_MARGIN = 4
@@ -44,15 +47,49 @@ class Suppression:
     normal: int = 0
     minimal: int = 0
     force_mask: tuple = (0,) * NUM_LINKS
+    time_mode: int = TIME_OFF
+    time_low: int = 0
+    time_high: int = 255
+    time_pedestal: int = 0
+    time_amplitude: int = 0
+
+
+def timing_sums(samples, pedestal):
+    """Amplitude S and weighted sum W of one channel's six samples."""
+    above = [max(sample - pedestal, 0) for sample in samples]
+    return sum(above), sum(index * value for index, value in enumerate(above))
+
+
+def out_of_time(samples, settings):
+    """A timed channel whose mean sample index W / S lies outside the window, compared without a quotient."""
+    amplitude, weighted = timing_sums(samples, settings.time_pedestal)
+    if amplitude <= settings.time_amplitude:
+        return False
+    scaled = TIME_SCALE * weighted
+    return not settings.time_low * amplitude <= scaled <= settings.time_high * amplitude
+
+
+def drop_allowed(flag, is_forced, settings):
+    """Timing may drop a channel judged at the normal threshold that nothing else holds."""
+    if settings.time_mode < TIME_SUPPRESS or is_forced:
+        return False
+    if settings.mode == ZS_GLOBAL:
+        return flag != FLAG_FORCED
+    return flag == FLAG_LOW
 
 
 def suppress(samples, flag, force_mask, settings):
-    """Kept channels of one link: (kept list, kept peak sum, forced count, other count)."""
-    kept, total, forced, others = [], 0, 0, 0
+    """Kept channels of one link: (kept list, kept peak sum, forced count, other count, late list)."""
+    kept, total, forced, others, late = [], 0, 0, 0, []
     threshold = settings.normal if settings.mode == ZS_GLOBAL or flag == FLAG_LOW else settings.minimal
     for channel in range(CHANNELS):
         peak = max(samples[channel])
         is_forced = bool((force_mask >> channel) & 1)
+        judged = settings.time_mode != TIME_OFF and settings.mode != ZS_OFF and peak > threshold
+        if judged and out_of_time(samples[channel], settings):
+            late.append(channel)
+            if drop_allowed(flag, is_forced, settings):
+                continue
         if settings.mode == ZS_OFF or is_forced or peak > threshold:
             kept.append(channel)
             total += peak
@@ -60,7 +97,7 @@ def suppress(samples, flag, force_mask, settings):
                 forced += 1
             else:
                 others += 1
-    return kept, total, forced, others
+    return kept, total, forced, others, late
 
 
 @dataclass
@@ -84,8 +121,11 @@ class LinkCounters:
     stray_words: int = 0
     derand_single: int = 0
     derand_double: int = 0
+    listed: int = 0
     # discards so close before a resync that the design may drop the packet instead
     header_mismatch_slack: int = 0
+    # late channels of slots whose trailer came so close before a resync that their decisions may be cut
+    listed_slack: int = 0
 
 
 class ReadoutLink:
@@ -106,9 +146,11 @@ class ReadoutLink:
         self.dropping = False
         self.discarded = []
         self.closed = []
+        self.listed_at = []
 
     def resync(self, cycle):
         self.counters.header_mismatch_slack += sum(1 for c, _, _ in self.discarded if cycle - RESYNC_SLACK <= c <= cycle)
+        self.counters.listed_slack += sum(count for c, count in self.listed_at if cycle - RESYNC_SLACK <= c <= cycle)
         self.open = []
         self.dropping = self.dropping or self.words is not None
         self.words = None
@@ -120,12 +162,16 @@ class ReadoutLink:
     def _result(self, slot, status, kept=None):
         result = LinkResult(status=status, flag=slot.flags[self.link])
         if status == CLOSE_OK:
-            result.kept, result.kept_sum, result.forced, result.others = kept[:4]
-            result.samples = kept[4]
+            result.kept, result.kept_sum, result.forced, result.others, result.late = kept[:5]
+            result.samples = kept[5]
         return result
 
     def _close(self, slot, status, cycle, kept=None):
-        slot.result[self.link] = (self._result(slot, status, kept), cycle)
+        result = self._result(slot, status, kept)
+        slot.result[self.link] = (result, cycle)
+        if status == CLOSE_OK:
+            self.counters.listed += len(result.late)
+            self.listed_at.append((cycle, len(result.late)))
         self.open.remove(slot)
         self.closed.append((cycle, slot.event, status))
 
@@ -238,5 +284,5 @@ class ReadoutLink:
             samples.append([(data[j // 2] >> (16 * (j % 2))) & 0xFFFF for j in range(SAMPLES)])
         flag = slot.flags[self.link]
         mask = slot.settings.force_mask[self.link]
-        kept, total, forced, others = suppress(samples, flag, mask, slot.settings)
-        return kept, total, forced, others, {c: samples[c] for c in kept}
+        kept, total, forced, others, late = suppress(samples, flag, mask, slot.settings)
+        return kept, total, forced, others, late, {c: samples[c] for c in kept}

@@ -96,9 +96,15 @@ class RegisterTimeline:
 
     def suppression(self, cycle):
         zs = REGS["ZS_THR"].decode(self.active("ZS_THR", cycle))
+        timing = REGS["TIME_CFG"].decode(self.active("TIME_CFG", cycle))
         return Suppression(
             mode=REGS["ZS_CFG"].decode(self.active("ZS_CFG", cycle))["MODE"],
             normal=zs["NORMAL"],
             minimal=zs["MINIMAL"],
             force_mask=tuple(self.active("FORCE_MASK", cycle, i) & 0x1FFFFFF for i in range(NUM_LINKS)),
+            time_mode=timing["MODE"],
+            time_low=timing["TLO"],
+            time_high=timing["THI"],
+            time_pedestal=self.field("TIME_PED", "PEDESTAL", cycle, active=True),
+            time_amplitude=self.field("TIME_AMP", "MIN", cycle, active=True),
         )

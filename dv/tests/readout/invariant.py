@@ -18,8 +18,10 @@ STATUS_FLAG_BAD = 0x8
 CLASS_MEDIUM, CLASS_HIGH = 1, 2
 MODES_SELECTIVE = (2, 3)
 FLAG_BLOCK = 5
-# first data-block beat by header format version: version 1 adds the 2-beat candidate block
-FIRST_BLOCK = {0: 7, 1: 9}
+# first data-block beat by header format version: version 1 adds the 2-beat candidate block, and
+# version 2 keeps it and adds eight timing words to every block
+FIRST_BLOCK = {0: 7, 1: 9, 2: 9}
+TIMING_VERSION = 2
 
 PORT_NAMES = ("n", "ne", "e", "se", "s", "sw", "w", "nw")
 PORT_POSITIONS = (
@@ -44,6 +46,7 @@ class InvariantResult:
     towers: int = 0
     channels: int = 0
     halo_towers: int = 0
+    late_kept: int = 0
     skipped: dict = field(default_factory=lambda: defaultdict(int))
     protected: dict = field(default_factory=dict)
 
@@ -51,7 +54,8 @@ class InvariantResult:
         skipped = ", ".join(f"{count} {why}" for why, count in sorted(self.skipped.items()))
         return (f"{self.fragments} normal fragments, {self.towers} protected towers with data "
                 f"({self.halo_towers} through a halo), {self.channels} channels above the minimal "
-                f"threshold kept" + (f"; skipped: {skipped}" if skipped else ""))
+                f"threshold kept, {self.late_kept} late channels kept in them"
+                + (f"; skipped: {skipped}" if skipped else ""))
 
 
 def words_of(beats):
@@ -91,12 +95,12 @@ def peaks_of(body):
     return peaks
 
 
-def parse_blocks(words, first_block):
-    """Per tower (link status, kept mask), or a text when the blocks do not parse."""
+def parse_blocks(words, first_block, timing=False):
+    """Per tower (link status, kept mask, flag, late mask), or a text when the blocks do not parse."""
     towers = {}
     position = 4 * first_block
     for builder in range(4):
-        if position >= len(words):
+        if position + (17 if timing else 9) > len(words):
             return f"block {builder} missing"
         header = words[position]
         if header >> 24 != BLOCK_MARKER + builder:
@@ -107,9 +111,12 @@ def parse_blocks(words, first_block):
         for j in range(8):
             tower_word = words[position + 1 + j]
             mask = tower_word & 0x1FFFFFF
-            towers[8 * builder + j] = ((status >> (2 * j)) & 3, mask, tower_word >> 30)
+            late = words[position + 9 + j] if timing else 0
+            if late >> 25:
+                return f"block {builder} timing word {j} {late:#010x}"
+            towers[8 * builder + j] = ((status >> (2 * j)) & 3, mask, tower_word >> 30, late)
             kept += bin(mask).count("1")
-        if 4 * beats < 1 + 8 + 3 * kept:
+        if 4 * beats < 1 + 8 * (2 if timing else 1) + 3 * kept:
             return f"block {builder} holds {beats} beats, too few for {kept} kept channels"
         position += 4 * beats
     return towers
@@ -189,7 +196,8 @@ class MinimalReadoutCheck:
         if l1a is None:
             result.failures.append(f"invariant: {name}: no L1A in that bunch and orbit")
             return
-        opened = l1a.start + CYCLES_PER_XING + 1
+        # settings in force from phase 3 of the next crossing, after the apply of a BC0 in it
+        opened = l1a.start + CYCLES_PER_XING + 3
         mode = self._field("ZS_CFG", "MODE", opened, active=True)
         if mode not in MODES_SELECTIVE:
             result.skipped["not selective"] += 1
@@ -228,15 +236,22 @@ class MinimalReadoutCheck:
         if version not in FIRST_BLOCK:
             result.failures.append(f"invariant: {name}: unknown format version {version}")
             return
-        towers = parse_blocks(words, FIRST_BLOCK[version])
+        towers = parse_blocks(words, FIRST_BLOCK[version], version == TIMING_VERSION)
         if isinstance(towers, str):
             result.failures.append(f"invariant: {name}: {towers}")
             return
         for tower in sorted(reasons):
-            link_status, mask, flag = towers[tower]
+            link_status, mask, flag, late = towers[tower]
             if link_status != 0:
                 result.skipped["link not closed normally"] += 1
                 continue
+            # a late channel of a protected tower is listed and kept, never dropped
+            dropped = [c for c in range(CHANNELS) if (late >> c) & 1 and not (mask >> c) & 1]
+            result.late_kept += bin(late & mask).count("1")
+            if dropped:
+                result.failures.append(
+                    f"invariant: {name}, L1A in cycle {l1a.start}: tower {tower} ({', '.join(reasons[tower])}; "
+                    f"flag {flag}) dropped late channels {dropped} by timing")
             candidates = [p for p in self.links[tower] if l1a.start < p[0] < frag.first_taken and p[1] == event
                           and p[2] == l1a.bunch]
             if not candidates:

@@ -42,6 +42,9 @@ TESTS += [
     top("readout_errors", "test_errors", seeds=[1, 2]),
     top("readout_filter", "test_filter"),
 ]
+TESTS += [
+    top("readout_short", "test_short"),
+]
 # one entry per case, so the cases run side by side
 THROUGHPUT = dict(target="target", stress="stress_minimal_zero", off="suppression_off")
 TESTS += [
@@ -67,3 +70,24 @@ TESTS += [
 for entry in TESTS:
     if entry["toplevel"] == "gt_readout_tb":
         entry["public"] = ["gt_readout_tb"]
+
+# channel timing: modes and settings changes, and the throughput cases with timing suppression and pile-up
+TIMING_THROUGHPUT = dict(target="target", stress="stress_minimal_zero", off="suppression_off")
+TESTS += [
+    top("readout_timing_modes", "test_timing", seeds=[1, 2], public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="timing_modes")),
+    top("readout_timing_bc0", "test_timing", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="settings_at_bc0")),
+    top("readout_throughput_timing", "test_timing", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="target|stress_minimal_zero|suppression_off")),
+]
+TESTS += [] if not os.environ.get("READOUT_LONG") else [
+    top(f"readout_throughput_long_timing_{case}", "test_timing", timeout=7200, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
+    for case, test in TIMING_THROUGHPUT.items()
+]
+
+# channel timing: directed cases of the readout inputs, one cocotb test per case
+TESTS += [
+    top("readout_timing_cases", "test_timing_cases", seeds=[1, 2], public=["gt_readout_tb"]),
+]

@@ -14,9 +14,11 @@ from gt_model.fragments import (
 from gt_model.frames import OutputFrame
 from gt_model.halo import PORTS as HALO_PORT_NAMES, HaloInputs, HaloWord, selective_flags
 from gt_model.readout import (
-    FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, packet, suppress,
+    FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, out_of_time, packet, suppress,
+    timing_sums,
 )
 from gt_model.regs import REGS
+from gt_model.showers import ShowerSource, SparseSource, shifted_shape
 from gt_model.runs import JOIN, MERGE, RunQueue
 from gt_model.settings import RegisterTimeline
 from gt_model.throttle import (
@@ -396,7 +398,7 @@ async def halo_lookup_rules(dut):
 class InvariantRun:
     """The parts of a run that the readout invariant check reads, for one L1A."""
 
-    def __init__(self, kept, flags, classes, halo=(), enable=0xFF, gap=None, version=1, candidates=True):
+    def __init__(self, kept, flags, classes, halo=(), enable=0xFF, gap=None, version=1, candidates=True, late=None):
         self.since = 0
         self.l1a = Crossing(400, 50, 9, 3, L1A)
         latency = 20
@@ -420,14 +422,15 @@ class InvariantRun:
                            [SimpleNamespace(cycle=reference + 3, port=port, edge=bits, reference=reference)
                             for port, bits in halo], [])
         results = [LinkResult(CLOSE_OK, flags[t], sorted(kept.get(t, ())),
-                              {c: samples[t][c] for c in kept.get(t, ())}) for t in range(32)]
+                              {c: samples[t][c] for c in kept.get(t, ())}, late=sorted((late or {}).get(t, ())))
+                   for t in range(32)]
         record = TriggerRecord(flags=flags, classes=classes, bunch=record_bunch, count=2,
                                candidates=[0xB123, 0xB0B0] + [0] * 6)
         body = record.trigger_block() + flag_block(record, decide(results, 0, 0, 0, 1 << 27, 0))
         if candidates:
             body += record.candidate_block()
         for builder in range(4):
-            body += data_block(builder, results[8 * builder:8 * builder + 8])
+            body += data_block(builder, results[8 * builder:8 * builder + 8], timing=version == 2)
         beats = fragment(7, NORMAL, self.l1a.bunch, self.l1a.orbit, 0, body, version=version)
         self.fragments = [Fragment(beats, first_valid=700, first_taken=700, last_taken=700 + len(beats))]
 
@@ -468,8 +471,18 @@ async def invariant_catches_suppression(dut):
         result = check_minimal_readout(InvariantRun({10: [5]}, flags, medium, version=version,
                                                     candidates=candidates))
         assert len(result.failures) == 1 and "block 0 header" in result.failures[0], result.failures
-    result = check_minimal_readout(InvariantRun({10: [5]}, flags, medium, version=2))
-    assert len(result.failures) == 1 and "unknown format version 2" in result.failures[0], result.failures
+    result = check_minimal_readout(InvariantRun({10: [5]}, flags, medium, version=3))
+    assert len(result.failures) == 1 and "unknown format version 3" in result.failures[0], result.failures
+
+    # version 2: timing words after the tower words, and a late channel of a protected tower is kept
+    listed = InvariantRun({10: [5]}, flags, medium, gap={10: 5}, version=2, late={10: [5], 0: [3]})
+    result = check_minimal_readout(listed)
+    assert not result.failures and result.late_kept == 1, (result.failures, result.late_kept)
+    dropped = InvariantRun({}, flags, medium, gap={10: 5}, version=2, late={10: [5]})
+    result = check_minimal_readout(dropped)
+    assert len(result.failures) == 2 and any("dropped late channels [5] by timing" in f for f in result.failures)
+    result = check_minimal_readout(InvariantRun({10: [5]}, flags, medium, gap={10: 5}, version=2, late={10: [5, 7]}))
+    assert len(result.failures) == 1 and "dropped late channels [7]" in result.failures[0], result.failures
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def run_queue_and_throttle_levels(dut):
     """Run queue joins and merges with their numbers and marks, the deferred ECR, and level hysteresis."""
@@ -538,3 +551,165 @@ async def run_queue_and_throttle_levels(dut):
     assert check_trace(observed[:1] + [(40, READY), (45, WARNING)] + observed[1:], conditions, 0, 200, lag=5)
     assert check_trace([(c + 9, s) for c, s in observed], conditions, 0, 200, lag=5)
     assert check_trace(observed[:1] + observed[2:], conditions, 0, 200, lag=5)
+
+
+def timed(low=48, high=80, pedestal=100, amplitude=60, mode=2, zs=2, force=()):
+    return Suppression(mode=zs, normal=140, minimal=110, force_mask=tuple(force) + (0,) * (32 - len(force)),
+                       time_mode=mode, time_low=low, time_high=high, time_pedestal=pedestal, time_amplitude=amplitude)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def channel_timing_rule(dut):
+    """Amplitude and weighted sum worked by hand: S at A, the window bounds and one count outside each,
+    samples below the pedestal, saturated samples, and which channels are judged, kept and dropped."""
+    # below the pedestal every term clamps to zero, so S is 0 and never above A, even with A 0
+    assert timing_sums([90, 95, 100, 50, 0, 99], 100) == (0, 0)
+    assert not out_of_time([90, 95, 100, 50, 0, 99], timed(low=200, high=0, amplitude=0))
+
+    # S exactly at A is not timed, one count more is, and lies before a window from 3.0 samples
+    assert timing_sums([100, 100, 160, 100, 100, 100], 100) == (60, 120)
+    assert not out_of_time([100, 100, 160, 100, 100, 100], timed(low=96, high=128))
+    assert timing_sums([100, 100, 161, 100, 100, 100], 100) == (61, 122)
+    assert out_of_time([100, 100, 161, 100, 100, 100], timed(low=96, high=128)), "3904 < 96 x 61 = 5856"
+
+    # exactly at TLO (32 W = 9600 = 48 S) is in time, one count on sample 1 puts it 16 below
+    assert timing_sums([100, 200, 200, 100, 100, 100], 100) == (200, 300)
+    assert not out_of_time([100, 200, 200, 100, 100, 100], timed())
+    assert timing_sums([100, 201, 200, 100, 100, 100], 100) == (201, 301)
+    assert out_of_time([100, 201, 200, 100, 100, 100], timed()), "9632 < 48 x 201 = 9648"
+    assert not out_of_time([100, 201, 200, 100, 100, 100], timed(low=47)), "9632 >= 47 x 201 = 9447"
+
+    # exactly at THI (32 W = 16000 = 80 S) is in time, one count on sample 3 puts it 16 above
+    assert timing_sums([100, 100, 200, 200, 100, 100], 100) == (200, 500)
+    assert not out_of_time([100, 100, 200, 200, 100, 100], timed())
+    assert timing_sums([100, 100, 200, 201, 100, 100], 100) == (201, 503)
+    assert out_of_time([100, 100, 200, 201, 100, 100], timed()), "16096 > 80 x 201 = 16080"
+
+    # six saturated samples without pedestal: the largest S and W, mean exactly 2.5 samples
+    saturated = [32767] * 6
+    assert timing_sums(saturated, 0) == (196602, 491505)
+    assert 196602 < 1 << 18 and 491505 < 1 << 19 and 32 * 491505 == 15728160 == 80 * 196602
+    assert not out_of_time(saturated, timed(pedestal=0))
+    assert out_of_time(saturated, timed(pedestal=0, high=79))
+    assert not out_of_time(saturated, timed(pedestal=0, low=80, high=80))
+    assert timing_sums([100] + [32767] * 5, 100) == (163335, 490005)
+    assert out_of_time([100] + [32767] * 5, timed()), "15680160 > 80 x 163335 = 13066800"
+    assert timing_sums(saturated, 0xFFFF) == (0, 0) and not out_of_time(saturated, timed(pedestal=0xFFFF))
+    # a window with TLO above THI has every timed channel out of time
+    assert out_of_time([100, 200, 200, 100, 100, 100], timed(low=50, high=40))
+
+    # one link: 0 late, 1 in time (2.69 samples), 2 late at peak 135, 3 late and forced, 4 forced at
+    # peak 125 with S 55, the rest pedestal; window 2.0 to 3.25 samples
+    samples = [[100] * 6 for _ in range(25)]
+    samples[0] = [100, 100, 100, 400, 1100, 800]      # S 2000, 32 W 268800 > 104 S 208000
+    samples[1] = [100, 400, 1100, 800, 500, 300]      # S 2600, 166400 <= 32 W 224000 <= 270400
+    samples[2] = [100, 100, 100, 125, 135, 135]       # S 95, 32 W 12480 > 104 S 9880
+    samples[3] = list(samples[0])
+    samples[4] = [100, 100, 100, 110, 125, 120]       # S 55, at most A
+    force = (1 << 3) | (1 << 4)
+    peaks = {0: 1100, 1: 1100, 2: 135, 3: 1100, 4: 125}
+    window = dict(low=64, high=104)
+    cases = [
+        # (zero suppression, timing mode, flag): kept, late
+        ((2, 2, FLAG_LOW), [1, 3, 4], [0, 3]),
+        ((3, 3, FLAG_LOW), [1, 3, 4], [0, 3]),
+        ((2, 2, FLAG_MEDIUM), [0, 1, 2, 3, 4], [0, 2, 3]),
+        ((2, 2, FLAG_HIGH_NB), [0, 1, 2, 3, 4], [0, 2, 3]),
+        ((2, 2, FLAG_FORCED), [0, 1, 2, 3, 4], [0, 2, 3]),
+        ((1, 2, FLAG_LOW), [1, 3, 4], [0, 3]),
+        ((1, 2, FLAG_MEDIUM), [1, 3, 4], [0, 3]),
+        ((1, 2, FLAG_HIGH_NB), [1, 3, 4], [0, 3]),
+        ((1, 2, FLAG_FORCED), [0, 1, 3, 4], [0, 3]),
+        ((2, 1, FLAG_LOW), [0, 1, 3, 4], [0, 3]),
+        ((1, 1, FLAG_MEDIUM), [0, 1, 3, 4], [0, 3]),
+        ((2, 0, FLAG_LOW), [0, 1, 3, 4], []),
+        ((0, 2, FLAG_LOW), list(range(25)), []),
+    ]
+    for (zs, mode, flag), kept, late in cases:
+        got = suppress(samples, flag, force, timed(mode=mode, zs=zs, **window))
+        assert got[0] == kept and got[4] == late, ((zs, mode, flag), got[0], got[4])
+        if zs:
+            assert got[1] == sum(peaks[c] for c in kept), "a dropped channel adds nothing to the sum"
+            assert got[2] == 2 and got[3] == len(kept) - 2
+    # the dropped channel 0 costs its peak and one count of the others
+    assert suppress(samples, FLAG_LOW, force, timed(**window))[1:4] == (1100 + 1100 + 125, 2, 1)
+
+    # link: late masks of a slot closed normally, counted as listed; empty for one closed in error
+    link = ReadoutLink(4)
+    settings = timed(force=(0, 0, 0, 0, force), **window)
+    good, bad = slot(30, 7, settings=settings), slot(31, 8, settings=settings)
+    link.open_slot(good)
+    link.open_slot(bad)
+    cycle = feed(link, 100, packet(30, 7, samples))
+    result = good.result[4][0]
+    assert result.status == CLOSE_OK and result.kept == [1, 3, 4] and result.late == [0, 3]
+    assert result.late_mask == 0b1001 and result.kept_mask == 0b11010 and link.counters.listed == 2
+    broken = packet(31, 8, samples)
+    broken[20] ^= 1 << 4
+    feed(link, cycle, broken)
+    assert bad.result[4][0].status == CLOSE_ERROR and bad.result[4][0].late_mask == 0
+    assert link.counters.listed == 2 and link.counters.crc == 1
+
+    # version 2 data block: eight timing words after the eight tower words, two beats more
+    results = [LinkResult(status=CLOSE_OK, flag=FLAG_LOW) for _ in range(8)]
+    results[1] = result
+    results[6] = LinkResult(status=CLOSE_TIMEOUT, flag=FLAG_MEDIUM, late=[2])
+    words = [w for b in data_block(1, results, timing=True) for w in words_of(b)]
+    plain = [w for b in data_block(1, results) for w in words_of(b)]
+    assert len(words) == 4 * 7 and len(plain) == 4 * 5 and words[0] == (0xB1 << 24) | (7 << 16) | (2 << 12)
+    assert plain[0] == (0xB1 << 24) | (5 << 16) | (2 << 12) and words[1:9] == plain[1:9]
+    assert words[9:17] == [0, 0b1001, 0, 0, 0, 0, 0, 0], "a timed-out link shows an empty late mask"
+    assert words[17:26] == plain[9:18] and words[26:] == [0, 0]
+
+    # settings in force when the slot opens: staged, applied at BC0
+    writes = [ApbAccess(100, True, REGS.address("TIME_CFG"), REGS["TIME_CFG"].encode(MODE=2, TLO=48, THI=80)),
+              ApbAccess(101, True, REGS.address("TIME_PED"), 100),
+              ApbAccess(102, True, REGS.address("TIME_AMP"), 60)]
+    registers = RegisterTimeline(writes, [50, 500], [])
+    before, after = registers.suppression(300), registers.suppression(502)
+    assert (before.time_mode, before.time_low, before.time_high, before.time_pedestal) == (0, 0, 255, 0)
+    assert (after.time_mode, after.time_low, after.time_high, after.time_pedestal, after.time_amplitude) == (
+        2, 48, 80, 100, 60)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def timing_fragment_version(dut):
+    """Normal fragments carry version 2 and eight timing words a block while timing is in force, every
+    other fragment version 1; the listed count of the link; pile-up leaves the default traffic alone."""
+    commands = {20: L1A, 80: L1A, 140: L1A}
+    crossings, frames = timeline(commands, 400)
+    bc0 = [c.start for c in crossings if c.bunch == 0]
+    writes = [ApbAccess(900, True, REGS.address("L1B_LATENCY"), 10),
+              ApbAccess(1100, True, REGS.address("TIME_CFG"), REGS["TIME_CFG"].encode(MODE=1)),
+              ApbAccess(1600, True, REGS.address("TIME_CFG"), REGS["TIME_CFG"].encode(MODE=0))]
+    model = ReadoutModel(crossings, frames, RegisterTimeline(writes, bc0, [(0, 10)]), [dict() for _ in range(32)],
+                         resets=[(0, 10)], end=6000).run()
+    # the write in crossing 12 applies at the BC0 of crossing 64, the one in crossing 75 at crossing 128
+    versions = [Fragment(e.beats).version for e in model.events]
+    lengths = [len(e.beats) for e in model.events]
+    assert versions == [1, 2, 1] and lengths[1] == lengths[0] + 8 == lengths[2] + 8, (versions, lengths)
+    assert [e.slot.settings.time_mode for e in model.events] == [0, 1, 0]
+    assert not structure_errors(Fragment(model.events[1].beats))
+    assert structure_errors(Fragment(fragment(1, EMPTY, version=2))) == ["header version 2"]
+
+    # pile-up: shifted shapes, no pulse in the shower's tower, and unchanged samples without it
+    assert shifted_shape(2) == (0.0, 0.0, 0.0, 0.3, 1.0, 0.7) and shifted_shape(-2) == (1.0, 0.7, 0.4, 0.2, 0.0, 0.0)
+    assert sum(i * w for i, w in enumerate(shifted_shape(2))) / sum(shifted_shape(2)) == 4.2
+    digest = {}
+    for name, source in (("shower", ShowerSource(7)), ("sparse", SparseSource(7))):
+        data = b"".join(v.to_bytes(2, "little") for o in range(12) for link in (0, 5, 31)
+                        for channel in source.samples(o, link) for v in channel)
+        digest[name] = zlib.crc32(data)
+    assert digest == {"shower": 0x0AAB9096, "sparse": 0x4AA3F953}, "default traffic changed"
+    plain, piled = ShowerSource(7), ShowerSource(7, pileup=0.05)
+    pulses = 0
+    for ordinal in range(40):
+        shower = piled.shower(ordinal)
+        for link in range(32):
+            extra = piled.pileup(ordinal, link)
+            assert not (shower is not None and shower.tower == link and extra)
+            assert all(100 <= amplitude <= 2000 and shift in (-2, 2) for amplitude, shift in extra.values())
+            a, b = plain.samples(ordinal, link), piled.samples(ordinal, link)
+            assert all(a[c] == b[c] for c in range(25) if c not in extra)
+            pulses += len(extra)
+    assert 0.03 * 40 * 800 < pulses < 0.07 * 40 * 800, pulses
