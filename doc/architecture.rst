@@ -52,11 +52,11 @@ Units
      - sixteen 256 x 256 macros for the buffer, four 64 x 256 macros for the FIFO records
    * - gt_rin
      - 32
-     - readout packet checks, slot matching, zero suppression, kept sums, derandomizer
-     - one 256 x 128 macro each
+     - readout packet checks, slot matching, zero suppression, channel timing, kept sums, derandomizer
+     - one 256 x 128 macro each, flops for the channel buffer and the slot settings
    * - gt_evb
      - 1
-     - four row builders with block FIFOs, readout energy filter, decisions, slot release, output handler
+     - four row builders with block FIFOs and timing words, readout energy filter, decisions, slot release, output handler
      - two 256 x 256 macros per builder
    * - gt_csr
      - 1
@@ -162,9 +162,107 @@ The seed threshold is copied as the BC0-tagged crossing enters stage 1, for the 
 Readout path
 ------------
 
-An L1A reads the latency buffer in phase 2 of its own crossing, and the record is decoded two cycles later. The decoded record enters the L1A FIFO, and a normal event opens a slot, which is broadcast to every readout input together with its flags and the zero-suppression settings. Each readout input parses its link, matches packets to its open slots, suppresses channels as the packet streams past, and writes kept channels into its derandomizer. When a link closes a slot, it reports the kept sum and channel counts to the event builder.
+An L1A reads the latency buffer in phase 2 of its own crossing, and the record is decoded two cycles later. The decoded record enters the L1A FIFO, and a normal event opens a slot, which is broadcast to every readout input and to the event builder together with its flags and the zero-suppression and channel-timing settings. Each readout input parses its link, matches packets to its open slots, suppresses channels as the packet streams past, and writes kept channels into its derandomizer. When a link closes a slot, it reports the kept sum and channel counts to the event builder.
 
 A block builder starts a slot once its eight links have closed it. It reads the kept channels from the derandomizers, writes the block into its block FIFO behind a working pointer, and publishes the block only after the filter has decided the event. A reject rewinds the working pointer. The output handler follows the descriptor stream of gt_l1b in L1A order, which includes empty, lost and flushed events, and merges the header, trigger block, flag block, candidate block and the four published blocks into one fragment with a CRC-32 trailer.
+
+The event builder keeps one channel-timing bit per slot, set from the broadcast when ``TIME_CFG.MODE`` is not 0 and written on the same edge at which the readout inputs open the slot. Every close of the slot therefore comes after it. A builder copies the bit with the link results when it starts the slot. With the bit set, the block header and the eight tower words are followed by the eight timing words, taken from the late masks of the link results, and the block length counts them. The lead words are 9 words without timing and 17 with it. Both end one word into a beat, and the timing words add exactly two beats. A block that starts on an odd beat holds the tail beat of the block before it in front of its lead words, and the row accumulator is three rows (24 words) deep to take the 21 words of that case. The filter reads the bit of the slot as it decides and queues it with the decision. The slot can be released and opened again before its fragment is sent, so the output handler takes the bit from the decision queue and never from the slot.
+
+Channel timing in the readout inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each readout input forms ``S`` and ``W`` of every channel while its pairs stream past, and decides the channel in a fixed pipeline that starts when the last pair of the channel is in the token register (stage s1). The running peak and the threshold compare are formed in s1. A complete channel then enters the decision pipeline with its slot, its channel-buffer entry and a bit that marks channel 0 of the packet, and leaves it five cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - s1
+     - running peak, threshold compare, write of the pair into the channel buffer, entry into the decision pipeline
+   * - s2
+     - pair register, subtraction of ``P`` and clamp at zero for both samples
+   * - s3
+     - accumulation of ``S`` and ``W``, restarted by pair 0 of a channel
+   * - s4
+     - the products ``TLO x S`` and ``THI x S`` (8 x 19 bits), and ``S > A``
+   * - s5
+     - compare of both products with ``32 x W``, giving the out-of-window bit
+   * - s6
+     - retire: derandomizer write, kept sum and counts, kept and late mask bits
+
+The pedestal is read in s2 and not in s1, because the first data pair of a packet reaches s1 in the same cycle as the tag word is matched, so the slot and its pedestal are known only one cycle later. To keep the decision five cycles behind s1, the pair weights are not given a stage of their own. Pair ``j`` holds samples ``2j`` and ``2j + 1``. For ``j`` of 1 and 2 the weight ``2j`` is a shift by ``j``, so ``W`` takes both amplitudes of the pair shifted and the high amplitude once more, and pair 0 adds only its high amplitude. The three terms of ``S`` and the four terms of ``W`` are compressed in carry-save form and end in one carry-propagate add each, which is shorter than the multiply of s4. ``S`` is held in 19 bits and ``W`` in 20, one bit more than :doc:`interface` needs, so that a sample with bit 15 set still sums exactly.
+
+Whether a channel is judged and whether it may be dropped are settled in s1 and kept beside its samples. Both come from two bits per slot that the slot table resolves for its link at the broadcast: the judge bit (timing mode and suppression mode both not off) and the drop bit (suppress mode, with the flag LOW in selective mode or not FORCED in global mode). The channel is judged when the judge bit is set and its peak exceeds its threshold, and it is droppable when the drop bit is set and its force-mask bit is clear. At s6 a judged channel whose out-of-window bit is set is late, and a late droppable channel is dropped. A channel is written to the derandomizer when the threshold rule keeps it and it is not dropped. The write is formed from registers only, so the read grant that it blocks stays off the window compare.
+
+The channel buffer has three entries, each with the six samples, the peak, the channel number and the keep, forced, judged and droppable bits. Entries are taken in turn on every last pair, across packets and without a reset at a packet start. Channel ``c`` is decided five cycles after its last pair, when the buffer holds ``c``, all of ``c + 1`` and the first pair of ``c + 2``, and the first pair of ``c + 3`` comes two cycles after that at the earliest. The derandomizer entry, its 8 x 32 entries and its rate of at most one write every third cycle are unchanged.
+
+The kept sum, the forced and other counts and the count of late channels are accumulated as decisions retire, and restart with channel 0 of a packet. The decisions of one packet have all retired three cycles after its trailer is applied, and the first decision of the next packet retires eight cycles after it at the earliest, so the sums of two packets never mix. The kept and late masks are kept per slot and set bit by bit as decisions retire. A close with an error or a timeout empties both masks of its slot, and a broadcast empties them for the new event.
+
+Slot states
+^^^^^^^^^^^
+
+A packet leaves the set of open slots when it ends, but its slot is closed only when its last decision has retired. A good trailer therefore moves the slot to ``ENDED``, which takes part in no match and no timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - State
+     - Event
+     - Next state
+   * - ``FREE``
+     - slot broadcast
+     - ``OPEN``
+   * - ``OPEN``
+     - matching tag word with a good length field
+     - ``FILLING``
+   * - ``OPEN``
+     - a younger open slot matched, the timeout, or a matching tag word with a bad length field
+     - ``CLOSED`` missing, timed out or in error
+   * - ``FILLING``
+     - trailer with a good length and CRC
+     - ``ENDED``
+   * - ``FILLING``
+     - the timeout, a header marker, a trailer marker before word 77, a word 77 without the marker, or a CRC mismatch
+     - ``CLOSED`` timed out or in error, and the slot's decisions in s2 to s5 are dropped
+   * - ``ENDED``
+     - no decision of the slot left in s2 to s5
+     - ``CLOSED`` normally, with the sums of its packet
+   * - ``CLOSED``
+     - release of the oldest slot
+     - ``FREE``
+   * - any
+     - resync
+     - ``FREE``, with the decision pipeline emptied
+
+A decision in s6 retires in its cycle even when its slot is closed early in that cycle, and the close then empties the masks. An ``ENDED`` slot closes in the cycle that its last decision retires, which is at most two cycles after it enters ``ENDED``. Only one slot can be ``ENDED`` at a time, and only one slot is ever ``FILLING``.
+
+A closed slot waits in the close queue, so the close reaches the event builder two cycles after the slot is closed. Counted from the trailer on the link, a normal close comes 8 cycles later when the trailer follows the last data word at once, 7 cycles later after one idle cycle and 6 cycles later after two or more. The last decision of a packet retires 7 cycles after its last data word is on the link. ``RL_COUNT_E.LISTED`` receives the late count of a normal close in the cycle of the close.
+
+The flops that channel timing adds to each readout input are listed below, 1,098 in all or 35,136 for the 32 links. The settings of eight slots are the largest part. A single slot-indexed copy of ``P``, ``A``, ``TLO`` and ``THI`` beside the slot ring, read by slot index, would save 400 flops per link, at the cost of routing the 400 bits of that copy to every link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part
+     - Flops
+   * - timing settings of eight slots (``P``, ``A``, ``TLO``, ``THI``, 50 bits)
+     - 400
+   * - late masks of eight slots
+     - 200
+   * - channel buffer growth (three entries with their channel fields, less the old single entry)
+     - 260
+   * - pair, amplitude, accumulator and product registers of s2 to s6
+     - 187
+   * - decision pipeline (valid, first, slot and entry in s2 to s6), buffer index
+     - 37
+   * - judge and drop bits of eight slots, third state bit of eight slots
+     - 24
+   * - late counts in the sums, the result register and the close register, less the old kept mask of the sums
+     - -10
 
 Latency buffer
 ~~~~~~~~~~~~~~
@@ -211,7 +309,7 @@ An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, b
 Output handler
 ~~~~~~~~~~~~~~
 
-The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 1 in every fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
+The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
 
 Changes from the plan
 ---------------------

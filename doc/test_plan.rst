@@ -367,6 +367,156 @@ Readout inputs and suppression
    * - channel kept by the force mask
      - ``gt_rin_cov.c_zs_forced_channel``
      - ``rin_smoke``, ``readout_filter``
+   * - slot opened with timing in flag mode
+     - ``gt_rin_cov.c_time_mode_flag``
+     - ``rin_smoke``, ``readout_timing_modes``
+   * - slot opened with timing in suppress mode
+     - ``gt_rin_cov.c_time_mode_suppress``
+     - ``rin_smoke``, ``readout_timing_modes``
+   * - normal close with late channels listed
+     - ``gt_rin_cov.c_time_listed``
+     - ``rin_smoke``, ``readout_timing_modes``
+   * - judged channel exactly at TLO
+     - ``gt_rin_cov.c_time_at_low``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - judged channel exactly at THI
+     - ``gt_rin_cov.c_time_at_high``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - judged channel with S exactly at A
+     - ``gt_rin_cov.c_time_amp_at_min``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - timed channel with samples below the pedestal
+     - ``gt_rin_cov.c_time_below_pedestal``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - judged channel with saturated samples
+     - ``gt_rin_cov.c_time_saturated``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel dropped on a LOW tower in suppress mode
+     - ``gt_rin_cov.c_time_late_low``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel kept on a MEDIUM tower in suppress mode
+     - ``gt_rin_cov.c_time_late_medium``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel kept on a HIGH_NEIGHBOURHOOD tower in suppress mode
+     - ``gt_rin_cov.c_time_late_high_nb``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel kept on a FORCED tower in suppress mode
+     - ``gt_rin_cov.c_time_late_forced_tower``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel kept by the force mask where dropping is allowed
+     - ``gt_rin_cov.c_time_late_force_mask``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel dropped in global mode
+     - ``gt_rin_cov.c_time_drop_global``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - late channel last in a packet that the next packet follows at once
+     - ``gt_rin_cov.c_time_late_last_next_packet``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - timeout within three cycles after a trailer, or of an ended slot
+     - ``gt_rin_cov.c_time_timeout_after_trailer``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - header marker inside a packet with decisions in flight
+     - ``gt_rin_cov.c_time_marker_in_flight``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - CRC error with decisions in flight
+     - ``gt_rin_cov.c_time_crc_in_flight``
+     - ``rin_smoke``, ``readout_timing_cases``
+   * - resync with a channel in the decision pipeline
+     - ``gt_rin_cov.c_time_resync_in_flight``
+     - ``rin_smoke``, ``readout_timing_cases``
+
+Channel timing
+--------------
+
+``readout_model`` checks the timing rule of the model against cases worked by hand: ``S`` exactly at
+``A`` and one count above it, channels exactly at ``TLO`` and at ``THI`` and one count outside each,
+samples below the pedestal, six saturated samples of 32,767 (the largest ``S`` and ``W``, at a mean of
+exactly 2.5 samples) and a window with ``TLO`` above ``THI``. It also checks which channels are judged,
+kept, listed and dropped in every zero-suppression mode, for every flag and with the force mask, the
+late masks and listed count of slots closed normally and with an error, the timing words of a version 2
+data block, the settings in force after a BC0, and that the shower and noise model without pile-up
+gives the samples it gave before pile-up was added.
+
+``readout_timing_modes`` runs nine phases of two or three orbits of 128 crossings: selective and
+global suppression, each with timing off, flag and suppress, no suppression with timing off and
+suppress, and a last selective phase whose window has ``TLO`` above ``THI``. The settings of each
+phase are staged in the middle of the orbit before it and applied at the BC0 that starts it, and L1As
+fall in the two crossings before each change, in the BC0 crossing and in the one after it. The front
+ends send the shower and noise model with pile-up, and in 6% of the packets one channel sits at an
+edge of the phase's rule (at ``TLO``, at ``THI``, one count past each, ``S`` at ``A`` and one count
+above, saturated, below the pedestal). Every fragment is compared bit for bit with the model, and the
+readout counters and ``RL_COUNT_E`` of every link are read and compared. Each phase must have its own
+settings in force, version 2 fragments exactly when timing is on, listed channels when timing is on
+with suppression, and dropped channels only in suppress mode. The readout invariant must find late
+channels in medium and high-interest towers, and every one of them kept.
+
+``readout_timing_bc0`` places an L1A in the crossing just before each of five BC0s that change the
+zero-suppression and timing settings, and one in each BC0 crossing. The slot of the first opens in
+phase 3 of the BC0 crossing, after the apply, so it takes the new values. The test also builds every
+fragment with the values read before the apply, and each normal fragment of such an L1A must differ
+from it, so the test tells the two readings apart.
+
+``readout_throughput_timing`` repeats the three throughput cases over 3,000 crossings with pile-up and
+the timing settings of the throughput target. The target case must stay at or below WARNING with an
+occupancy high-water mark under 512 beats, and the case without suppression must reach BUSY and lose no
+L1A. Every normal fragment must carry version 2 and every other fragment version 1, and the mean normal
+fragment, timing words included, is reported. With ``READOUT_LONG`` set, the
+``readout_throughput_long_timing_*`` entries run the same cases over 24,000 crossings.
+
+``readout_timing_cases`` holds one directed test for each case that the timing decisions make hard
+for the readout inputs. Every fragment is compared bit for bit with the model, the readout invariant
+checks every fragment in a selective mode, and ``RL_COUNT_E`` and the other readout counters of every
+link are read at the end of each test and compared with the model's. Each test also checks on the
+model's fragments that its channels come out kept, listed or dropped as the case was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - ``back_to_back_late_last``
+     - six L1As 3 crossings apart, packets on consecutive cycles and a late channel 24 in every packet,
+       in flag mode and then in suppress mode, with no slot closed as missing
+   * - ``timeout_after_trailer``
+     - ``RIN_TIMEOUT`` 16 and the slot's timeout 5 to 8 cycles after the trailer while the decision of
+       the late channel 24 is in flight (closed normally), 1 to 4 cycles after it (either outcome, the
+       test logs the one seen) and 5 to 8 cycles before it (timed out)
+   * - ``header_inside_packet``
+     - the next packet's header after word 2, 5, 32, 33 or 77 of a packet, right after a late channel,
+       so the slot closes with a length error and the next packet fills its own slot without a
+       decision of the cut one
+   * - ``window_edges``
+     - ``TLO`` 45 and ``THI`` 83, with ``32 W`` exactly at each bound, one count and one sample outside
+       each, and one count inside
+   * - ``amplitude_edges``
+     - ``TIME_AMP`` 300 in suppress mode, with ``S`` at ``A``, one below and one above, in late, early
+       and in-time shapes
+   * - ``below_pedestal``
+     - ``TIME_PED`` 400, samples below, at and one above the pedestal, ``S`` of 0, and channels whose
+       decision would differ without the clamp
+   * - ``saturated``
+     - samples of 32,767 with no pedestal, at ``THI`` 80, one count inside and past it, and ``W`` of 0
+   * - ``force_mask_late``
+     - suppress mode on LOW towers with force masks: a late channel with its bit set is kept and
+       listed, and a forced channel below the threshold is kept and not judged
+   * - ``suppress_by_flag``
+     - selective mode 3 and timing mode 3, with late channels above the normal threshold and between the
+       thresholds on LOW, MEDIUM, HIGH_NB and FORCED towers (row 0, the north halo enabled and missing)
+   * - ``global_mode_drop``
+     - the same packets in global mode, where late channels are dropped except on FORCED towers and
+       force-mask channels
+   * - ``crc_error_late``
+     - CRC, length-field and trailer-marker errors in packets with late channels, which leave empty
+       masks and list nothing
+   * - ``resync_in_pipeline``
+     - a resync 1 to 8 cycles after the trailers of late-last packets and 2 cycles after a late channel
+       inside a packet, so the event is flushed and events 0 to 2 after it carry no old decision, while
+       an earlier version 2 fragment with every channel kept is cut on the stream
+   * - ``settings_mid_orbit``
+     - four sets of timing settings, each written mid-orbit and applied at the next BC0, with L1As 3
+       crossings before the BC0 (old settings, packets after the apply) and in the BC0 crossing (new
+       settings), the last set with mode 0 and version 1 fragments
 
 Readout energy filter
 ---------------------
@@ -439,6 +589,15 @@ fragment when its trailer is taken.
    * - candidate block with eight candidates
      - ``gt_evb_out_cov.c_fragment_cand_eight``
      - ``evb_out_smoke``
+   * - version 2 fragment, an event with channel timing
+     - ``gt_evb_out_cov.c_fragment_version_two``
+     - ``evb_full``, ``readout_timing_modes``
+   * - version 2 block with a link closed in error
+     - ``gt_evb_out_cov.c_fragment_version_two_link_error``
+     - ``evb_full``, ``readout_timing_cases``
+   * - version 2 fragment truncated at a resync
+     - ``gt_evb_out_cov.c_fragment_version_two_truncated``
+     - ``evb_full``, ``readout_timing_cases``
 
 Registers
 ---------
@@ -488,8 +647,9 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``trigger_config``, ``tpg_unit``, ``tet_smoke``, ``srp_smoke``
    * - one fragment per L1A, in order, with consecutive event numbers, every beat against the model
      - every ``readout_*`` test
-   * - format version 1 in every fragment header, and the candidate block of every normal fragment
-       against the model's candidates of the record's crossing
+   * - format version 1 in every fragment header (version 2 in a normal fragment while channel timing
+       is on), and the candidate block of every normal fragment against the model's candidates of the
+       record's crossing
      - every ``readout_*`` test
    * - a bad candidate part gives count 0 and zero positions, sets header status bit 11 and changes
        no flag, and a corrected one sets bit 10 and keeps its candidates
