@@ -244,3 +244,37 @@ The plan of the cluster finder was reviewed against the requirements and the rel
      - low
      - The seed threshold is strict.
      - ``trigger_cluster`` (``seed_at_threshold``: Et at, one below and one above the threshold)
+
+Channel timing
+--------------
+
+The plan of channel timing was reviewed against the requirements and the released specification before its RTL was written. Each case below held for the first plan and was fixed in it. The event-slot model then found two more cases, listed last, in which a decision of a slot closed early could reach the slot after it was opened again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1As 5 crossings apart put packet k + 1 right behind packet k. Its tag word matches while the last decisions of packet k are still in flight, and the rule that a younger match closes older open slots closes slot k as missing, about one event in seven at 1 MHz, even with timing off.
+     - high
+     - A packet leaves the open set in the cycle its trailer, a header marker or an error ends it, and its slot closes when its last decision retires. Every channel carries its slot index through the decision pipeline.
+     - ``readout_timing_cases`` (``back_to_back_late_last``, ``timeout_after_trailer``, ``header_inside_packet``), ``rin_smoke`` (``timing_packet_ends``), ``readout_throughput_timing``, ``make model`` (ended slot never matched or timed out)
+   * - With packet words on consecutive cycles, a two-entry channel buffer is overwritten by channel c + 2 before channel c is written to the derandomizer.
+     - high
+     - The buffer holds three channels (288 bits per link), so the derandomizer entry and its write rate stay as they are.
+     - every fragment of ``readout_timing_modes`` and ``readout_timing_cases`` against the model, ``gt_rin_zs_chk`` (``buffer_entry_free_a``, ``write_samples_a``) in every readout test
+   * - A crystal of a tower inside a high tower's 3 x 3 with a late pulse is kept by the minimal threshold, then dropped by suppress mode, which suppresses it past the minimal threshold.
+     - high
+     - Suppress mode drops only where the channel was judged at the normal threshold (LOW towers in selective mode, towers not FORCED in global mode) and never a force-mask channel. Elsewhere a late channel is kept and listed.
+     - ``readout_timing_cases`` (``suppress_by_flag``, ``global_mode_drop``, ``force_mask_late``), the readout invariant check with timing suppression in ``readout_timing_modes``
+   * - A timeout of a filling slot closes it while a decision is in flight. If the decision were dropped only by a check of the slot state on its arrival, the slot could be released, broadcast again and matched in between, and the decision would land in the new event.
+     - medium
+     - A timeout or an error of a filling slot kills its decisions in flight in the same cycle.
+     - ``make model`` (decision lands only in its own event's slot), ``rin_smoke``, ``gt_rin_slots_chk``, ``readout_timing_cases`` (``timeout_after_trailer``, ``crc_error_late``)
+   * - A resync that leaves decisions in flight lets a stale decision count against slot 0 once it is opened again.
+     - medium
+     - A resync empties the decision pipeline.
+     - ``make model``, ``readout_timing_cases`` (``resync_in_pipeline``)
