@@ -49,6 +49,10 @@ TESTS += [
     dict(name="trigger_cluster_random", toplevel="gt_trigger_tb", filelists=TOP,
          module="test_cluster_random", env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3]),
 ]
+TESTS += [
+    dict(name="trigger_parity_copy", toplevel="gt_trigger_tb", filelists=TOP, module="test_parity_copy",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3]),
+]
 
 # the tests drive and read only the bench's own signals, so Verilator exposes no other module
 for entry in TESTS:
