@@ -197,6 +197,12 @@ module gt_evb_slots_fv
       && (&closed_q[decide_next_q]) && !decide;
   assign release_due = count_q != '0 && decided_q[head_q] && (&passed_q[head_q]) && !release_slot;
 
+  logic resync_q;
+
+  always_ff @(posedge clk) begin
+    resync_q <= rst_n && resync;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || resync) begin
       decide_wait_q  <= '0;
@@ -220,6 +226,9 @@ module gt_evb_slots_fv
       assert (release_wait_q < WaitW'(RELEASE_BOUND));
       cover (decide_wait_q == WaitW'(DECIDE_BOUND - 1));
       cover (release_slot && count_q == (SLOT_W + 1)'(2));
+      // a release registered before a resync meets it, but never follows it
+      assert (!(resync_q && release_slot));
+      cover (resync && release_slot);
     end
   end
 

@@ -95,8 +95,9 @@ module gt_l1b_slots_fv
       assume (!alloc || free);
       // flags come once for a held slot, from the record of its event
       assume (!flags_valid || (!resync && held_q[flags_slot] && !flagged_q[flags_slot]));
-      // release of the oldest slot, after its broadcast, never in a resync cycle
-      assume (!release_slot || (!resync && count_q != '0 && sent_q[head_q]));
+      // Release of the oldest slot, after its broadcast. A release registered
+      // before a resync can meet it, so any release is allowed in that cycle.
+      assume (!release_slot || resync || (count_q != '0 && sent_q[head_q]));
     end
   end
 

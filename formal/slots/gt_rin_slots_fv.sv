@@ -171,8 +171,9 @@ module gt_rin_slots_fv
                              && bcast.slot == head_q + SLOT_W'(count_q)));
       // time-out once, of a broadcast slot
       assume (!timeout || (held_q[timeout_slot] && !timed_q[timeout_slot]));
-      // release of the oldest slot once this link has closed it
-      assume (!release_slot || (!resync && count_q != '0 && closed_q[head_q]));
+      // Release of the oldest slot once this link has closed it. A release
+      // registered before a resync can meet it, so any release is allowed then.
+      assume (!release_slot || resync || (count_q != '0 && closed_q[head_q]));
     end
   end
 

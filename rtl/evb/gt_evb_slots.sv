@@ -282,7 +282,8 @@ module gt_evb_slots
   assign slots_build_reject = reject_q;
   assign slots_build_passed = passed_q;
 
-  // a release issued just before a resync would free a slot of the new ring
-  assign evb_release = release_q && !tcd_resync;
+  // The release leaves from its register, so it can fall in a resync cycle.
+  // The latency buffer and the readout inputs give the resync priority.
+  assign evb_release = release_q;
 
 endmodule

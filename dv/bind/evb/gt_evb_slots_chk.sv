@@ -206,8 +206,11 @@ module gt_evb_slots_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_wait_q < 8'(ReleaseBound))
   else $error("slot %0d decided and passed but not released", release_next_q);
 
-  release_not_in_resync_a :
-  assert property (@(posedge clk) disable iff (!rst_n) tcd_resync |-> !evb_release);
+  // a release can share its cycle with a resync, which the receivers give
+  // priority, but never the cycle after it
+  release_after_resync_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tcd_resync |=> !evb_release)
+  else $error("release in the cycle after a resync");
 
 endmodule
 
