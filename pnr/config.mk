@@ -42,6 +42,12 @@ ifeq ($(PNR_TOP),gt_evb)
   export PLACE_DENSITY = 0.70
 endif
 
+# A builder's write data into a block FIFO macro met hold by 20 ps at repair and missed it
+# by 5.6 ps at BC once the routed wires were extracted, so the repair aims at 40 ps here.
+ifeq ($(PNR_TOP),gt_evb)
+  export HOLD_SLACK_MARGIN = 40
+endif
+
 # The latency buffer's input ports need hold buffers for a clock tree of up to 615 ps at WC,
 # and at 20 ps the repair reached its buffer limit with paths still short, so it aims at
 # 10 ps here.

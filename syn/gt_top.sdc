@@ -44,9 +44,13 @@ switch -- [current_design] {
     }
   }
   gt_tpg {
-    # earliest register clock 371 ps at WC and 226 ps at BC in one layout, whose input paths
-    # took so many hold buffers that setup missed
-    set launch_latency 180
+    # Earliest register clock 371 to 374 ps at WC and 226 to 227 ps at BC in three layouts.
+    # Without a launching latency the hold buffers on the input paths made setup miss. The
+    # figure is an upper bound. It is set so that the minimum input delay (180 ps) stays under
+    # the earliest arrival of the gt_bxa outputs without hold buffers (217 ps at BC), so gt_bxa
+    # need not delay them and gt_tpg repairs the rest of the hold on its own inputs, where
+    # setup keeps 562 ps at WC.
+    set launch_latency 130
     set unit_inputs {csr_tpg_cfg bxa_tpg_aligned bxa_tpg_valid}
   }
   default {
@@ -101,7 +105,8 @@ switch -- [current_design] {
     }
   }
   gt_bxa {
-    set receiver_latency 180
+    # the launching latency of gt_tpg
+    set receiver_latency 130
     set held_outputs {bxa_tpg_aligned bxa_tpg_valid}
   }
   default {
