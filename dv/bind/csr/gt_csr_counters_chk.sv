@@ -33,12 +33,16 @@ module gt_csr_counters_chk
   // late-channel sums add the registered count and hold at the top value
   for (genvar index = 0; index < NUM_SUMS; index++) begin : g_sum
     logic [COUNT_W:0] expected;
+    logic [COUNT_W-1:0] expected_q;
     assign expected = {1'b0, sum[index]} + (COUNT_W + 1)'(events[index].listed);
 
+    // a register rather than $past of the sum, which Verilator samples after the edge here
+    always_ff @(posedge clk) begin
+      expected_q <= expected > Top ? COUNT_W'(Top) : expected[COUNT_W-1:0];
+    end
+
     sum_adds_step_a :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear |=> sum[index] == COUNT_W'($past(
-        expected > Top ? Top : expected
-    )))
+    assert property (@(posedge clk) disable iff (!rst_n) !clear |=> sum[index] == expected_q)
     else $error("sum %0d did not add its step", index);
 
     sum_clears_a :
