@@ -43,7 +43,7 @@ Proofs
      - A slot is taken only when free, in ring order, and the free report is right. Each taken slot is broadcast once, in ring order, after its flags, with the event that took it. A time-out concerns a broadcast slot, once.
      - ``gt_l1b_slots``, 8 slots
      - unbounded
-     - Slots are taken only when reported free, flags come once for a held slot, and a release frees the oldest slot after its broadcast, never in a resync cycle.
+     - Slots are taken only when reported free, flags come once for a held slot, and a release frees the oldest slot after its broadcast. In a resync cycle any release may come, because the event builder's release leaves a register that the resync does not stop.
    * - ``l1b_flags``
      - The flags of a slot are committed before its broadcast is due, that is before the cycle in which the slot is the next to broadcast, its crossing has passed and the phase allows a broadcast. The flags-ready guard of the broadcast therefore never holds one back.
      - ``gt_tcd`` and ``gt_l1b`` at full size, the read data of the latency-buffer RAMs and of the L1A FIFO RAM left free
@@ -58,14 +58,14 @@ Proofs
      - A readout input closes a slot once, and only while it holds it. Its derandomizer is written only in a held slot that it has not closed, and never in the slot that it closes in that cycle.
      - ``gt_rin_slots`` and ``gt_rin_zs`` of one link
      - unbounded
-     - Broadcasts come in ring order into a free slot, a time-out concerns a held slot once, and a release frees the oldest slot after this link closed it. Tokens come in the order of the parser (tag right after a header, data and end inside a packet), a resync stops the token of its cycle and the rest of the packet is dropped.
+     - Broadcasts come in ring order into a free slot, a time-out concerns a held slot once, and a release frees the oldest slot after this link closed it, or comes in a resync cycle. Tokens come in the order of the parser (tag right after a header, data and end inside a packet), a resync stops the token of its cycle and the rest of the packet is dropped.
    * - ``evb_fifo``
      - A beat leaves only after its block is published. The tracked beat leaves once, in its place, with the data written to it. The next block starts right after the published ones, so an abort frees exactly the rows of its block, the occupancy equals the beats held, and a new block never covers a row that holds a beat not yet taken.
      - ``gt_evb_fifo`` at full size, the RAM replaced by a model of the tracked row
      - unbounded
      - The builder reserves only with room and a length set one cycle before, not in the cycle after a publish, writes only on even cycles inside its block, and rewrites the last beat of the block before unchanged when its own block starts in the same row. Lengths are popped only when present.
    * - ``evb_slots``
-     - The filter decides only the oldest undecided slot, once every link has closed it, and within 17 cycles of its last close. A slot is released only when closed by every link, decided and passed by every builder, and within 2 cycles of that.
+     - The filter decides only the oldest undecided slot, once every link has closed it, and within 17 cycles of its last close. A slot is released only when closed by every link, decided and passed by every builder, and within 2 cycles of that. A release can fall in a resync cycle but never in the cycle after one.
      - ``gt_evb_slots`` and ``gt_evb_filter``, 32 links and 4 builders
      - unbounded
      - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). Builders pass a decided slot once each, in ring order.

@@ -125,8 +125,8 @@ Configuration
      - 2 um
      -
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps, gt_l1b 10 ps
-     - a path into the histogram macro of gt_bxa met hold at repair and missed it by 0.4 ps at BC after extraction. At 20 ps the repair of gt_l1b with the candidate column reached its buffer limit with input paths still short
+     - 20 ps, gt_l1b 10 ps, gt_evb 40 ps
+     - a path into the histogram macro of gt_bxa met hold at repair and missed it by 0.4 ps at BC after extraction. At 20 ps the repair of gt_l1b with the candidate column reached its buffer limit with input paths still short. A write-data path of gt_evb into a block FIFO macro lost 25.6 ps between repair and extraction
    * - ``PRE_FLOORPLAN_TCL``, ``PRE_GLOBAL_PLACE_TCL``
      - ``pnr/data_pins.tcl``
      - recovery and removal checks are off before placement, so only data pins are timed while reset nets are unbuffered (a unit's ``rst_n`` is a port and false-pathed anyway)
@@ -391,6 +391,33 @@ The check was added while a full ``make pnr`` run of all twelve units on commit 
 Every early miss is launched by a register of a unit whose own clock tree is shorter than that of the receiving unit. At BC the launching registers see the clock at 34 ps in ``gt_tcd``, 46 ps in ``gt_tet``, 74 to 76 ps in ``gt_rin``, 78 to 80 ps in ``gt_srp``, 82 to 87 ps in ``gt_clu``, 159 to 164 ps in ``gt_bxa`` and 166 ps in ``gt_csr``. The launching latency was bounded by the receiving unit's tree alone, and in layouts made unit by unit the sending unit has a tree of its own. A lower launching latency would move the hold buffers back into the receiving unit, whose repair in ``gt_l1b`` already reached its buffer limit at 60 ps. The misses can instead be closed in the sending units, with a minimum output delay of minus the launching latency minus 30 ps on the outputs concerned, given the 20 ps hold uncertainty (-180 ps into ``gt_l1b``, -140 ps into ``gt_evb`` and -210 ps into ``gt_tpg``). The sending unit's own hold repair then holds each output until the receiving SDC expects it to change. ``gt_tcd.tcd_timing`` reaches ``gt_l1b`` as well as ``gt_evb``, directly and through ``gt_rin``, so it would take the larger figure of -180 ps. A layout of the whole block with one clock tree would replace both figures.
 
 The late misses come from logic after the launching register. ``l1b_evb_desc`` and ``l1b_evb_desc_valid`` leave ``gt_l1b`` through logic after a register that sees the clock at 541 ps at WC. ``rin_evb_meta`` and ``rin_evb_rd_gnt`` are combinational in ``gt_rin`` from ``evb_rin_meta_slot`` and ``evb_rin_rd_req``, so these paths leave ``gt_evb``, cross ``gt_rin`` and return within one cycle. Each unit meets its own port budget of 30 percent of the period, but the budgets do not add up along a path that crosses a unit. Every path of the ``gt_evb`` layout has at least 546.5 ps of setup slack at WC, more than the largest late miss (395.3 ps), so a maximum input delay equal to the measured arrival on these four inputs would still be met by the present layout. A register on these outputs would also close them, but it would add a cycle to the descriptor hand-off and to the derandomizer read, which the event builder would then have to expect.
+
+Besides the block's port delays, the SDC has the exceptions below, each with its reason beside the figure. Figures are those of the working tree of this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 14 36
+
+   * - Exception
+     - Ports
+     - Figure (ps)
+     - Reason
+   * - false path
+     - ``rst_n`` of every top
+     -
+     - asynchronous, and it enters only the reset synchronizer, whose output register is timed as a data path
+   * - minimum input delay with a launching latency
+     - inputs of ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` that another unit drives
+     - 160, 160 and 180
+     - these inputs are launched by registers on the block's clock tree, so they change no earlier than the earliest register clock of the receiving layout
+   * - negative minimum output delay
+     - outputs of ``gt_tcd``, ``gt_tet``, ``gt_srp``, ``gt_clu``, ``gt_csr``, ``gt_rin`` and ``gt_bxa`` that drive those inputs
+     - -180, -180, -180, -180, -210, -140 and -160
+     - the sending unit's own tree is shorter than the launching latency that the receiver assumes, so its hold repair delays these outputs
+   * - maximum input delay of 52 percent of the period
+     - ``l1b_evb_desc``, ``l1b_evb_desc_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt`` and ``rin_evb_close_valid`` of ``gt_evb``
+     - 1354.1
+     - each comes through logic of the sending unit: the descriptor after a late register of ``gt_l1b``, the meta word and the read grant as answers of ``gt_rin`` to requests of ``gt_evb`` in the same cycle, and the close valid from the timing record through ``gt_rin``. The port check in `Registered release and the alignment outputs`_ gives latest arrivals of 1019.9 to 1144.6 ps at WC
 
 Results
 -------
@@ -954,7 +981,7 @@ All twelve units were laid out on the cluster finder RTL in one run of ``make pn
 
 The port check of the sending side then failed on these layouts for 21 of the 28 connections (table in `Port delays of the unit tops`_). The SDC was changed in two ways. The outputs that feed an input with a launching latency get a minimum output delay of minus that latency minus 30 ps in their own unit (the hold uncertainty of 20 ps is added by the check), so that the sending unit's hold repair holds them. Five inputs of ``gt_evb`` that come through logic of another unit (``l1b_evb_desc``, ``l1b_evb_desc_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt`` and ``rin_evb_close_valid``) get a maximum delay of 52 percent of the period, above their latest arrival. ``gt_tcd`` needed more hold buffers for its held outputs than the repair allows by default (20 percent of the cells), so a hook after the clock tree (``pnr/hold_buffers.tcl``) repairs hold once more with the allowance that ``pnr/config.mk`` sets for that unit alone.
 
-The units concerned were then laid out again, one at a time with ``make pnr-unit``: ``gt_tet``, ``gt_srp``, ``gt_clu``, ``gt_rin``, ``gt_csr`` and ``gt_bxa`` with the SDC of commit 0540779, ``gt_tcd`` and ``gt_evb`` with that of commit cec119f, and ``gt_l1b`` on commit 19fad3c, whose RTL has the fix of the resync lookup in ``gt_l1b_events`` and whose SDC takes the launching latency of ``gt_l1b`` down to 110 ps, because the first layout of the fixed RTL had its earliest register clock at 129.3 ps at BC, under the 150 ps then stated. The SDC sections of these units are the same in the current tree, except that of ``gt_bxa`` (see `Timing misses`_). The RTL of every other unit is that of commit 1068b77, because the later commits of ``rtl/`` change only comments and formatting outside ``gt_l1b_events``. ``gt_lrx``, ``gt_ttx`` and ``gt_tpg`` keep their rows of the run above.
+The units concerned were then laid out again, one at a time with ``make pnr-unit``: ``gt_tet``, ``gt_srp``, ``gt_clu``, ``gt_rin``, ``gt_csr`` and ``gt_bxa`` with the SDC of commit 0540779, ``gt_tcd`` and ``gt_evb`` with that of commit cec119f, and ``gt_l1b`` on commit 19fad3c, whose RTL has the fix of the resync lookup in ``gt_l1b_events`` and whose SDC takes the launching latency of ``gt_l1b`` down to 110 ps, because the first layout of the fixed RTL had its earliest register clock at 129.3 ps at BC, under the 150 ps then stated. The SDC sections of these units were the same when this set was laid out, except that of ``gt_bxa`` (see `Timing misses`_). The RTL of every other unit is that of commit 1068b77, because the later commits of ``rtl/`` change only comments and formatting outside ``gt_l1b_events``. ``gt_lrx``, ``gt_ttx`` and ``gt_tpg`` keep their rows of the run above.
 
 .. list-table::
    :header-rows: 1
@@ -1181,13 +1208,6 @@ Every unit of this set passes ``pnr/check.py`` except ``gt_bxa``. The port check
      - 622.4
      - 158.8
      -
-   * - ``gt_FAIL.evb.evb_release``
-     - ``gt_into.l1b.evb_l1b_release:``
-     - 1265.9
-     - ps
-     - WC,
-     - 484.7
-     - ``gt_ps after the 781.2 ps assumed, from tcd.tcd_timing through gt_evb`` at 
    * - ``gt_clu.clu_cand_valid``
      - ``gt_l1b.clu_l1b_valid``
      - 307.9
@@ -1315,9 +1335,256 @@ In the run on commit 54c64b5, ``gt_tpg`` missed setup at WC by 62.4 ps, on the p
 
 No unit misses setup or hold in the run above. The hold misses of ``gt_l1b`` came from its input ports and closed with the launching latency. The miss of ``gt_evb`` into the write data of a block FIFO macro closed with it as well, with no change of the configuration. In the layout with the launching latency the tree brings the clock to the block FIFO macros before it reaches the builder registers (220.3 ps against 229.6 ps at BC on the worst such path), where it had come 16 ps after them, and the worst write-data path now has 14.0 ps of hold slack at BC. The macro placement that keeps the registers of ``gt_l1b`` together was not needed and was not tried.
 
-``gt_bxa`` misses hold at BC at its held outputs in both attempts with the held outputs. In the first, held for the 230 ps that ``gt_tpg`` assumes, the outputs ``bxa_tpg_aligned`` end 12.8 ps short. They had met hold with margin at the repair after global routing and carry no hold buffer, because the routed clock tree brought their registers the clock about 33 ps earlier than the estimate at repair. The second attempt held them for 40 ps more, and the outputs ended 28.4 ps short of that, but at 241.6 ps, which is 11.6 ps after what ``gt_tpg`` assumes, so the port check passes on that layout. The SDC keeps the figure of the first attempt. ``gt_bxa`` also reached the repair's buffer limit after the clock tree in both attempts.
+``gt_bxa`` misses hold at BC at its held outputs in both attempts with the held outputs. In the first, held for the 230 ps that ``gt_tpg`` assumes, the outputs ``bxa_tpg_aligned`` end 12.8 ps short. They had met hold with margin at the repair after global routing and carry no hold buffer, because the routed clock tree brought their registers the clock about 33 ps earlier than the estimate at repair. The second attempt held them for 40 ps more, and the outputs ended 28.4 ps short of that, but at 241.6 ps, which is 11.6 ps after what ``gt_tpg`` assumes, so the port check passes on that layout. The launching latency of ``gt_tpg`` was then lowered to 130 ps, with which ``gt_bxa`` passes (see `Registered release and the alignment outputs`_). ``gt_bxa`` also reached the repair's buffer limit after the clock tree in both attempts.
 
 The margins left are small. The worst BC hold of ``gt_l1b`` is 3.7 ps, into the write data of a latency-buffer macro, and that of ``gt_evb`` is 7.6 ps, between two builder registers. In both units hold repair still stopped at its buffer limit, after the clock tree and after global routing. The flow gives the same layout for the same inputs, but a change of the RTL or of the constraints of these units can bring a hold miss back.
+
+Registered release and the alignment outputs
+--------------------------------------------
+
+The working tree of this change has two timing fixes, which were laid out with ``make pnr-unit``, two units at a time on two threads each (``PNR_CORES=2``), on a machine shared with other jobs. The release of ``gt_evb`` now leaves ``gt_evb_slots`` straight from its register. It had been gated by the resync strobe of ``tcd_timing``, which made it a path through ``gt_evb`` that reached ``gt_l1b`` 484.7 ps late. A release registered in the cycle before a resync is therefore seen in the resync cycle, and ``gt_l1b`` and every ``gt_rin`` give the resync priority in their slot rings. The launching latency of ``gt_tpg`` was lowered from 180 ps to 130 ps, and ``gt_bxa`` holds its outputs for that figure. The minimum delay of these inputs is then 180 ps, under the earliest arrival of the ``gt_bxa`` outputs without hold buffers (217.2 ps at BC in the first attempt at 180 ps), so the hold of these inputs is repaired in ``gt_tpg``. This split passed in its first attempt.
+
+``gt_l1b``, ``gt_tcd`` and ``gt_rin``, whose RTL and constraints did not change, were laid out again so that the port check could time the connections of ``gt_evb``, and each came out exactly as in `Layout of the current RTL`_. The columns are those of the results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 6 8 8 7 7 7 7 5 6 6 11
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - gt_tcd
+     - 1,623
+     - 0
+     - 197
+     - 82
+     - 548.5
+     - 29.2
+     - 778.7
+     - 17.5
+     - 0
+     - yes
+     - 0.5
+     - equivalent
+   * - gt_rin
+     - 8,904
+     - 1
+     - 2,602
+     - 44
+     - 562.1
+     - 52.1
+     - 779.8
+     - 9.0
+     - 0
+     - yes
+     - 0.8
+     - equivalent
+   * - gt_l1b
+     - 61,109
+     - 20
+     - 58,892
+     - 52
+     - 389.4
+     - 32.4
+     - 717.2
+     - 13.5
+     - 0
+     - yes
+     - 7.1
+     - equivalent
+   * - gt_evb
+     - 228,020
+     - 8
+     - 51,248
+     - 77
+     - 500.1
+     - 70.7
+     - 902.2
+     - 23.4
+     - 0
+     - yes
+     - 8.8
+     - equivalent
+   * - gt_bxa
+     - 247,340
+     - 1
+     - 35,092
+     - 63
+     - 286.7
+     - 57.9
+     - 667.1
+     - 17.8
+     - 0
+     - yes
+     - 19.4
+     - equivalent
+   * - gt_tpg
+     - 338,312
+     - 0
+     - 45,426
+     - 44
+     - 561.9
+     - 42.1
+     - 1227.2
+     - 14.7
+     - 0
+     - yes
+     - 49.9
+     - equivalent
+
+Every unit of this set passes ``pnr/check.py``. The earliest register clock is 373.9 ps at WC and 227.1 ps at BC in ``gt_tpg``, 330.7 ps and 193.2 ps in ``gt_evb``, and 218.1 ps and 136.8 ps in ``gt_l1b``, all above the stated figures. ``gt_tpg`` took 9,195 more cells than in the layout at 180 ps, and its worst setup slack at WC, from ``bxa_tpg_valid`` into ``map_ring_q``, went from 621.9 ps to 561.9 ps. ``gt_bxa`` has 291 fewer cells than in its first attempt at 180 ps. Its worst hold is inside its histogram, and its earliest output path carries no hold buffer.
+
+The first layout of ``gt_evb`` in this set, with the hold margin of 20 ps, had 208,744 cells, 532.3 ps of setup and 54.0 ps of hold slack at WC, and 917.0 ps of setup slack at BC, was routed without DRC violations in 10.6 minutes and proved equal to the RTL, but missed hold at BC by 5.6 ps, from ``u_core.g_builder[3].u_build.write_data_q[169]`` into the write data of a block FIFO macro. The repair after global routing had left every path with 20 ps of hold slack, and the path lost 25.6 ps once the routed wires were extracted. The hold margin of ``gt_evb`` is now 40 ps (see `Configuration`_). A trial with that margin on the make line and the layout with it in ``pnr/config.mk`` came out alike, and the row above is from the latter. Its WC setup slack is 500.1 ps. The hold repair after the clock tree stops at its buffer limit at either margin, and at 40 ps so does the repair after global routing.
+
+The port check was run on these six layouts with the command that ``make pnr`` uses. It times 18 of the 28 connections, and all 18 pass. The other ten come from ``gt_clu``, ``gt_csr``, ``gt_srp`` and ``gt_tet``, which were not laid out, so the check itself fails for them. Their layouts and constraints are unchanged, and in `Layout of the current RTL`_ they pass. There ``csr_tpg_cfg`` arrives at 237.0 ps at BC, 57.0 ps after the 180 ps that ``gt_tpg`` now assumes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 9 9 9 9 18
+
+   * - Sending output
+     - Receiving input
+     - Earliest, BC (ps)
+     - Margin (ps)
+     - Latest, WC (ps)
+     - Margin (ps)
+     - Path through
+   * - ``gt_bxa.bxa_tpg_aligned``
+     - ``gt_tpg.bxa_tpg_aligned``
+     - 219.1
+     - 39.1
+     - 581.3
+     - 199.9
+     -
+   * - ``gt_bxa.bxa_tpg_valid``
+     - ``gt_tpg.bxa_tpg_valid``
+     - 254.0
+     - 74.0
+     - 493.4
+     - 287.8
+     -
+   * - ``gt_evb.evb_l1b_desc_pop``
+     - ``gt_l1b.evb_l1b_desc_pop``
+     - 301.6
+     - 141.6
+     - 609.9
+     - 171.3
+     -
+   * - ``gt_evb.evb_release``
+     - ``gt_l1b.evb_l1b_release``
+     - 270.6
+     - 110.6
+     - 528.8
+     - 252.4
+     -
+   * - ``gt_tcd.tcd_throttle``
+     - ``gt_l1b.tcd_throttle``
+     - 223.4
+     - 63.4
+     - 522.1
+     - 259.1
+     -
+   * - ``gt_tcd.tcd_timing``
+     - ``gt_l1b.tcd_timing``
+     - 217.5
+     - 57.5
+     - 622.4
+     - 158.8
+     -
+   * - ``gt_tpg.tpg_prim``
+     - ``gt_l1b.tpg_l1b_prim``
+     - 288.8
+     - 128.8
+     - 659.6
+     - 121.6
+     -
+   * - ``gt_tpg.tpg_prim_valid``
+     - ``gt_l1b.tpg_l1b_valid``
+     - 295.7
+     - 135.7
+     - 549.9
+     - 231.3
+     -
+   * - ``gt_l1b.l1b_evb_desc``
+     - ``gt_evb.l1b_evb_desc``
+     - 356.9
+     - 196.9
+     - 1144.6
+     - 209.5
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_l1b.l1b_evb_desc_valid``
+     - ``gt_evb.l1b_evb_desc_valid``
+     - 354.8
+     - 194.8
+     - 1036.6
+     - 317.5
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_rin.rin_evb_close``
+     - ``gt_evb.rin_evb_close``
+     - 172.5
+     - 12.5
+     - 485.2
+     - 296.0
+     -
+   * - ``gt_rin.rin_evb_close_valid``
+     - ``gt_evb.rin_evb_close_valid``
+     - 235.2
+     - 75.2
+     - 1019.9
+     - 334.2
+     - ``gt_tcd.tcd_timing`` at WC
+   * - ``gt_rin.rin_evb_meta``
+     - ``gt_evb.rin_evb_meta``
+     - 175.9
+     - 15.9
+     - 1083.6
+     - 270.5
+     - ``gt_evb.evb_rin_meta_slot`` at WC
+   * - ``gt_rin.rin_evb_rd_data``
+     - ``gt_evb.rin_evb_rd_data``
+     - 169.0
+     - 9.0
+     - 475.2
+     - 306.0
+     -
+   * - ``gt_rin.rin_evb_rd_double``
+     - ``gt_evb.rin_evb_rd_double``
+     - 213.1
+     - 53.1
+     - 456.1
+     - 325.1
+     -
+   * - ``gt_rin.rin_evb_rd_gnt``
+     - ``gt_evb.rin_evb_rd_gnt``
+     - 268.4
+     - 108.4
+     - 1088.7
+     - 265.4
+     - ``gt_evb.evb_rin_rd_req`` at WC
+   * - ``gt_rin.rin_evb_rd_valid``
+     - ``gt_evb.rin_evb_rd_valid``
+     - 216.4
+     - 56.4
+     - 471.0
+     - 310.2
+     -
+   * - ``gt_tcd.tcd_timing``
+     - ``gt_evb.tcd_timing``
+     - 217.5
+     - 57.5
+     - 622.4
+     - 158.8
+     -
 
 Not run
 -------
