@@ -55,7 +55,7 @@ Proofs
      - unbounded
      - Both rings start from the same state in the registers that have no reset (the slot table and the broadcast and time-out output registers), which is what equivalence of two designs with the same registers means.
    * - ``rin_slots``
-     - A readout input closes a slot once, and only while it holds it. Its derandomizer is written only in a held slot that it has not closed, and never in the slot that it closes in that cycle.
+     - A readout input closes a slot once, and only while it holds it. Its derandomizer is written only in a held slot that it has not closed, and never in the slot that it closes in that cycle. Every channel decision in flight, and every decision that retires, belongs to a slot that is filling or whose packet has ended.
      - ``gt_rin_slots`` and ``gt_rin_zs`` of one link
      - unbounded
      - Broadcasts come in ring order into a free slot, a time-out concerns a held slot once, and a release frees the oldest slot after this link closed it, or comes in a resync cycle. Tokens come in the order of the parser (tag right after a header, data and end inside a packet), a resync stops the token of its cycle and the rest of the packet is dropped.
@@ -115,6 +115,7 @@ What the proofs leave out
 * ``evb_queue`` runs at 8 entries. The RTL uses 64, and the queue is generic in its depth.
 * The slot proofs are joined by their assumptions: ``l1b_slots`` gives the ring order that ``rin_slots`` assumes, and ``evb_slots`` gives the release after every close that both assume. The block builders and the derandomizer reads are not part of them.
 * ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
+* ``rin_slots`` leaves the outcome of the timing window free, so it proves where decisions land and when slots close, not which channels are late or dropped. The readout tests check those against the model.
 * ``evb_out`` limits blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
 * ``l1b_flags`` and ``l1b_m31`` reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.

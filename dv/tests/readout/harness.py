@@ -49,8 +49,7 @@ class Setup:
     halo_enable: int = 0
 
 
-async def configure(env, setup):
-    await env.write_all(trigger_writes(trigger_config(setup.orbit_length, setup.srp_low, setup.srp_high)))
+async def configure_readout(env, setup):
     await env.write_reg("L1B_LATENCY", VALUE=setup.latency)
     await env.write_reg("ZS_CFG", MODE=setup.zs_mode)
     await env.write_reg("ZS_THR", NORMAL=setup.zs_normal, MINIMAL=setup.zs_minimal)
@@ -63,6 +62,11 @@ async def configure(env, setup):
     await env.write_reg("FILTER_PEDESTAL", VALUE=setup.pedestal)
     await env.write_reg("FILTER_THR_LOSS", VALUE=setup.threshold_loss)
     await env.write_reg("FILTER_CFG", ENABLE=int(setup.filter_enable))
+
+
+async def configure(env, setup):
+    await env.write_all(trigger_writes(trigger_config(setup.orbit_length, setup.srp_low, setup.srp_high)))
+    await configure_readout(env, setup)
     if setup.warn:
         await env.write_reg("THROTTLE_WARN", **setup.warn)
     if setup.busy:

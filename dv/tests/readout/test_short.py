@@ -4,7 +4,7 @@ from gt_model.config import TriggerConfig, trigger_writes
 from gt_model.fragments import NORMAL, NUM_BUILDERS, LINKS_PER_BUILDER, REJECTED
 from gt_model.showers import ShowerSource
 from gt_model.timing import L1A
-from harness import Run, Setup, run_seed
+from harness import Run, Setup, configure_readout, run_seed
 from plan import seeded, trigger_config
 from readout_env import SINK_RANDOM, ReadoutEnv
 from scenarios import SETTLE, check_counters, shower_marks, summary
@@ -35,18 +35,7 @@ async def configure_changes(env, setup):
     """The settings of the run, with the trigger path written only where it differs from reset."""
     config = trigger_config(setup.orbit_length, setup.srp_low, setup.srp_high)
     await env.write_all(trigger_writes(config, TriggerConfig()))
-    await env.write_reg("L1B_LATENCY", VALUE=setup.latency)
-    await env.write_reg("ZS_CFG", MODE=setup.zs_mode)
-    await env.write_reg("ZS_THR", NORMAL=setup.zs_normal, MINIMAL=setup.zs_minimal)
-    for link, mask in setup.force_mask.items():
-        await env.write_reg("FORCE_MASK", link, MASK=mask)
-    await env.write_reg("RIN_TIMEOUT", VALUE=setup.rin_timeout)
-    await env.write_reg("FILTER_MIN_STAGE", VALUE=setup.filter_min)
-    await env.write_reg("FILTER_MAX_STAGE", VALUE=setup.filter_max)
-    await env.command(FILTER_LATCH=1)
-    await env.write_reg("FILTER_PEDESTAL", VALUE=setup.pedestal)
-    await env.write_reg("FILTER_THR_LOSS", VALUE=setup.threshold_loss)
-    await env.write_reg("FILTER_CFG", ENABLE=int(setup.filter_enable))
+    await configure_readout(env, setup)
 
 
 @cocotb.test(timeout_time=15, timeout_unit="us")
