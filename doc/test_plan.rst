@@ -696,17 +696,17 @@ Measured coverage
      - 42 of 44
      - 95.5
    * - csr
-     - 614 of 614
+     - 645 of 645
      - 100.0
-     - 173 of 173
+     - 184 of 184
      - 100.0
    * - evb
-     - 869 of 872
+     - 884 of 887
      - 99.7
-     - 343 of 344
+     - 356 of 357
      - 99.7
    * - l1b
-     - 436 of 437
+     - 441 of 442
      - 99.8
      - 184 of 188
      - 97.9
@@ -716,9 +716,9 @@ Measured coverage
      - 33 of 33
      - 100.0
    * - rin
-     - 295 of 295
+     - 395 of 395
      - 100.0
-     - 124 of 124
+     - 182 of 182
      - 100.0
    * - srp
      - 172 of 172
@@ -751,12 +751,12 @@ Measured coverage
      - 35 of 35
      - 100.0
    * - all
-     - 3,657 of 3,676
+     - 3,808 of 3,827
      - 99.5
-     - 1,313 of 1,325
+     - 1,395 of 1,407
      - 99.1
 
-``rtl/pkg`` holds no code that Verilator counts. All 106 cover points were hit. The points left
+``rtl/pkg`` holds no code that Verilator counts. All 128 cover points were hit. The points left
 uncovered are the saturation of a gap-detector run length, the histogram's reduction of a window
 start beyond the orbit length and its orbit-length clamps, a saturated owed count and the merge of
 two lost or flushed runs in the latency buffer's run queue, and the default arm of the output
