@@ -1,6 +1,6 @@
 import cocotb
 
-from gt_model.fragments import CANDIDATE_BLOCK, NORMAL, TYPE_NAMES, VERSION, words_of
+from gt_model.fragments import CANDIDATE_BLOCK, NORMAL, TYPE_NAMES, VERSION, VERSION_TIMING, words_of
 from gt_model.showers import ShowerSource
 from gt_model.timing import L1A, RESYNC
 from harness import Run, Setup, configure, read_counters, run_seed
@@ -88,8 +88,8 @@ def hold_until_resync(run, marks):
 def candidate_events(run):
     """Events whose normal fragment was seen with a candidate count above zero."""
     return [e for e in run.model.events
-            if e.observed is not None and e.observed.kind == NORMAL and e.observed.version == VERSION
-            and len(e.observed.beats) > CANDIDATE_BLOCK + 1
+            if e.observed is not None and e.observed.kind == NORMAL
+            and e.observed.version in (VERSION, VERSION_TIMING) and len(e.observed.beats) > CANDIDATE_BLOCK + 1
             and words_of(e.observed.beats[CANDIDATE_BLOCK])[0] & 0xF]
 
 
