@@ -43,9 +43,12 @@ ifeq ($(PNR_TOP),gt_evb)
 endif
 
 # A builder's write data into a block FIFO macro met hold by 20 ps at repair and missed it
-# by 5.6 ps at BC once the routed wires were extracted, so the repair aims at 40 ps here.
+# by 5.6 ps at BC once the routed wires were extracted. With the timed blocks the repair
+# reached its buffer limit at 40 ps and the same path missed by 20.2 ps, so the repair aims
+# at 60 ps and a second repair after the clock tree may use more buffers.
 ifeq ($(PNR_TOP),gt_evb)
-  export HOLD_SLACK_MARGIN = 40
+  export HOLD_SLACK_MARGIN = 60
+  export HOLD_BUFFER_PERCENT = 40
 endif
 
 # The latency buffer's input ports need hold buffers for a clock tree of up to 615 ps at WC,
