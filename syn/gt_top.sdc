@@ -65,9 +65,10 @@ if {[llength $unit_inputs] > 0} {
 # and read grant of gt_rin answer requests of gt_evb in the same cycle, and the close valid
 # passes through gt_rin from the timing record. Their maximum delay is the latest arrival
 # measured at WC in the sending layouts with margin, and every path from them still has the
-# slack that the layout reports.
+# slack that the layout reports. With the channel-timing RTL the descriptor arrived at
+# 1397 ps, 43 ps past the 52 percent first set, so the figure is 56 percent.
 if {[current_design] eq "gt_evb"} {
-  set_input_delay -max [expr {0.52 * $clock_period}] -clock clk [get_ports {
+  set_input_delay -max [expr {0.56 * $clock_period}] -clock clk [get_ports {
     l1b_evb_desc l1b_evb_desc_valid rin_evb_meta rin_evb_rd_gnt rin_evb_close_valid
   }]
 }
