@@ -125,8 +125,8 @@ Configuration
      - 2 um
      -
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps, gt_l1b 10 ps, gt_evb 40 ps
-     - a path into the histogram macro of gt_bxa met hold at repair and missed it by 0.4 ps at BC after extraction. At 20 ps the repair of gt_l1b with the candidate column reached its buffer limit with input paths still short. A write-data path of gt_evb into a block FIFO macro lost 25.6 ps between repair and extraction
+     - 20 ps, gt_l1b 10 ps, gt_evb 60 ps
+     - a path into the histogram macro of gt_bxa met hold at repair and missed it by 0.4 ps at BC after extraction. At 20 ps the repair of gt_l1b with the candidate column reached its buffer limit with input paths still short. A write-data path of gt_evb into a block FIFO macro lost 25.6 ps between repair and extraction, and with the timed blocks it missed by 20.2 ps at 40 ps, so gt_evb also takes the second repair after the clock tree with up to 40 percent of its cells as buffers
    * - ``PRE_FLOORPLAN_TCL``, ``PRE_GLOBAL_PLACE_TCL``
      - ``pnr/data_pins.tcl``
      - recovery and removal checks are off before placement, so only data pins are timed while reset nets are unbuffered (a unit's ``rst_n`` is a port and false-pathed anyway)
@@ -392,7 +392,7 @@ Every early miss is launched by a register of a unit whose own clock tree is sho
 
 The late misses come from logic after the launching register. ``l1b_evb_desc`` and ``l1b_evb_desc_valid`` leave ``gt_l1b`` through logic after a register that sees the clock at 541 ps at WC. ``rin_evb_meta`` and ``rin_evb_rd_gnt`` are combinational in ``gt_rin`` from ``evb_rin_meta_slot`` and ``evb_rin_rd_req``, so these paths leave ``gt_evb``, cross ``gt_rin`` and return within one cycle. Each unit meets its own port budget of 30 percent of the period, but the budgets do not add up along a path that crosses a unit. Every path of the ``gt_evb`` layout has at least 546.5 ps of setup slack at WC, more than the largest late miss (395.3 ps), so a maximum input delay equal to the measured arrival on these four inputs would still be met by the present layout. A register on these outputs would also close them, but it would add a cycle to the descriptor hand-off and to the derandomizer read, which the event builder would then have to expect.
 
-Besides the block's port delays, the SDC has the exceptions below, each with its reason beside the figure. Figures are those of the working tree of this change.
+Besides the block's port delays, the SDC has the exceptions below, each with its reason beside the figure. Figures are those of commit 49c9f12.
 
 .. list-table::
    :header-rows: 1
@@ -414,10 +414,10 @@ Besides the block's port delays, the SDC has the exceptions below, each with its
      - outputs of ``gt_tcd``, ``gt_tet``, ``gt_srp``, ``gt_clu``, ``gt_csr``, ``gt_rin`` and ``gt_bxa`` that drive those inputs
      - -180, -180, -180, -180, -210, -140 and -160
      - the sending unit's own tree is shorter than the launching latency that the receiver assumes, so its hold repair delays these outputs
-   * - maximum input delay of 52 percent of the period
+   * - maximum input delay of 56 percent of the period
      - ``l1b_evb_desc``, ``l1b_evb_desc_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt`` and ``rin_evb_close_valid`` of ``gt_evb``
-     - 1354.1
-     - each comes through logic of the sending unit: the descriptor after a late register of ``gt_l1b``, the meta word and the read grant as answers of ``gt_rin`` to requests of ``gt_evb`` in the same cycle, and the close valid from the timing record through ``gt_rin``. The port check in `Registered release and the alignment outputs`_ gives latest arrivals of 1019.9 to 1144.6 ps at WC
+     - 1458.2
+     - each comes through logic of the sending unit: the descriptor after a late register of ``gt_l1b``, the meta word and the read grant as answers of ``gt_rin`` to requests of ``gt_evb`` in the same cycle, and the close valid from the timing record through ``gt_rin``. The port check in `Layout of the channel-timing RTL`_ gives latest arrivals of 1082.7 to 1397.1 ps at WC
 
 Results
 -------
@@ -1342,7 +1342,7 @@ The margins left are small. The worst BC hold of ``gt_l1b`` is 3.7 ps, into the 
 Registered release and the alignment outputs
 --------------------------------------------
 
-The working tree of this change has two timing fixes, which were laid out with ``make pnr-unit``, two units at a time on two threads each (``PNR_CORES=2``), on a machine shared with other jobs. The release of ``gt_evb`` now leaves ``gt_evb_slots`` straight from its register. It had been gated by the resync strobe of ``tcd_timing``, which made it a path through ``gt_evb`` that reached ``gt_l1b`` 484.7 ps late. A release registered in the cycle before a resync is therefore seen in the resync cycle, and ``gt_l1b`` and every ``gt_rin`` give the resync priority in their slot rings. The launching latency of ``gt_tpg`` was lowered from 180 ps to 130 ps, and ``gt_bxa`` holds its outputs for that figure. The minimum delay of these inputs is then 180 ps, under the earliest arrival of the ``gt_bxa`` outputs without hold buffers (217.2 ps at BC in the first attempt at 180 ps), so the hold of these inputs is repaired in ``gt_tpg``. This split passed in its first attempt.
+Commits f502fbd and 1b2b2ed hold two timing fixes, which were first laid out on the RTL of commit bc6b33c with these two changes, with ``make pnr-unit``, two units at a time on two threads each (``PNR_CORES=2``), on a machine shared with other jobs. The release of ``gt_evb`` now leaves ``gt_evb_slots`` straight from its register. It had been gated by the resync strobe of ``tcd_timing``, which made it a path through ``gt_evb`` that reached ``gt_l1b`` 484.7 ps late. A release registered in the cycle before a resync is therefore seen in the resync cycle, and ``gt_l1b`` and every ``gt_rin`` give the resync priority in their slot rings. The launching latency of ``gt_tpg`` was lowered from 180 ps to 130 ps, and ``gt_bxa`` holds its outputs for that figure. The minimum delay of these inputs is then 180 ps, under the earliest arrival of the ``gt_bxa`` outputs without hold buffers (217.2 ps at BC in the first attempt at 180 ps), so the hold of these inputs is repaired in ``gt_tpg``. This split passed in its first attempt.
 
 ``gt_l1b``, ``gt_tcd`` and ``gt_rin``, whose RTL and constraints did not change, were laid out again so that the port check could time the connections of ``gt_evb``, and each came out exactly as in `Layout of the current RTL`_. The columns are those of the results table.
 
@@ -1585,6 +1585,215 @@ The port check was run on these six layouts with the command that ``make pnr`` u
      - 622.4
      - 158.8
      -
+
+Layout of the channel-timing RTL
+--------------------------------
+
+All twelve units were laid out on commit 1b2b2ed, which holds channel timing, the registered configuration outputs of ``gt_csr``, the registered slot release and the launching latency of 130 ps of ``gt_tpg``, in one run of ``make pnr`` on four threads (``PNR_CORES=4``) beside other jobs, in 54 minutes. Eleven units pass ``pnr/check.py``. ``gt_evb``, whose builders now hold three rows of words for the timing words, missed hold at BC by 20.2 ps into the write data of a block FIFO macro, from ``u_core.g_builder[2].u_build.write_data_q[93]``, with its repair at the buffer limit. In the second attempt (commit f73652c) the repair aims at 60 ps and a second repair after the clock tree may add buffers up to 40 percent of the cells, and ``gt_evb`` passes with 51.3 ps of hold at BC.
+
+The port check on these layouts then failed for one connection: ``l1b_evb_desc`` reached ``gt_evb`` at 1397.1 ps at WC, 43.0 ps after the 52 percent of the period that ``gt_evb`` assumed, through ``gt_l1b`` from ``tcd_timing``. The maximum delay of the five through-unit inputs of ``gt_evb`` was raised to 56 percent (1458.2 ps, commit 49c9f12) and ``gt_evb`` was laid out again with ``make pnr-unit``, with the repair settings of the second attempt. With that layout every connection of the port check passes (the least margins are 7.0 ps early at BC on ``rin_evb_rd_data`` and 61.1 ps late at WC on ``l1b_evb_desc``), and all twelve units pass. The other eleven layouts are valid for the final commit, because the two later commits change only settings of ``gt_evb``. Every routed netlist was proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 8 7 7 7 7 5 6 6 9
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - ``gt_tcd``
+     - 1,623
+     - 0
+     - 197
+     - 82
+     - 548.5
+     - 29.2
+     - 778.7
+     - 17.5
+     - 0
+     - yes
+     - 0.9
+     - equivalent
+   * - ``gt_lrx``
+     - 1,625
+     - 0
+     - 239
+     - 58
+     - 1490.5
+     - 38.7
+     - 1653.5
+     - 19.2
+     - 0
+     - yes
+     - 0.7
+     - equivalent
+   * - ``gt_tet``
+     - 6,137
+     - 0
+     - 765
+     - 73
+     - 869.8
+     - 39.7
+     - 1339.4
+     - 18.2
+     - 0
+     - yes
+     - 1.1
+     - equivalent
+   * - ``gt_ttx``
+     - 7,681
+     - 0
+     - 997
+     - 69
+     - 1322.7
+     - 63.3
+     - 1606.6
+     - 19.3
+     - 0
+     - yes
+     - 0.9
+     - equivalent
+   * - ``gt_rin``
+     - 14,461
+     - 1
+     - 3,418
+     - 44
+     - 487.3
+     - 66.5
+     - 750.0
+     - 7.0
+     - 0
+     - yes
+     - 0.9
+     - equivalent
+   * - ``gt_srp``
+     - 37,553
+     - 0
+     - 4,691
+     - 67
+     - 817.3
+     - 65.8
+     - 1327.8
+     - 7.2
+     - 0
+     - yes
+     - 1.3
+     - equivalent
+   * - ``gt_clu``
+     - 40,030
+     - 0
+     - 5,150
+     - 60
+     - 682.9
+     - 59.0
+     - 1370.2
+     - 14.0
+     - 0
+     - yes
+     - 1.3
+     - equivalent
+   * - ``gt_l1b``
+     - 66,763
+     - 20
+     - 59,401
+     - 53
+     - 185.7
+     - 58.3
+     - 601.4
+     - 16.1
+     - 0
+     - yes
+     - 2.0
+     - equivalent
+   * - ``gt_csr``
+     - 157,398
+     - 2
+     - 25,389
+     - 57
+     - 931.7
+     - 67.0
+     - 1393.0
+     - 3.8
+     - 0
+     - yes
+     - 5.0
+     - equivalent
+   * - ``gt_evb``, first attempt
+     - 245,811
+     - 8
+     - 53,104
+     - 77
+     - 504.9
+     - 74.7
+     - 884.6
+     - -20.2
+     - 0
+     - yes
+     - 12.2
+     - equivalent
+   * - ``gt_evb``, second attempt
+     - 282,429
+     - 8
+     - 56,619
+     - 83
+     - 578.4
+     - 105.3
+     - 903.4
+     - 51.3
+     - 0
+     - yes
+     - 5.3
+     - equivalent
+   * - ``gt_evb``, 56 percent inputs
+     - 288,159
+     - 8
+     - 57,043
+     - 83
+     - 460.9
+     - 85.0
+     - 824.4
+     - 38.3
+     - 0
+     - yes
+     - 6.0
+     - equivalent
+   * - ``gt_bxa``
+     - 247,340
+     - 1
+     - 35,092
+     - 63
+     - 286.7
+     - 57.9
+     - 667.1
+     - 17.8
+     - 0
+     - yes
+     - 4.7
+     - equivalent
+   * - ``gt_tpg``
+     - 338,312
+     - 0
+     - 45,426
+     - 44
+     - 561.9
+     - 42.1
+     - 1227.2
+     - 14.7
+     - 0
+     - yes
+     - 13.8
+     - equivalent
+
+The feature adds 4,743 cells and 1,093 registers to each readout input in its own synthesis (6,579 cells and 1,397 registers on commit bc6b33c, 11,322 and 2,490 on commit 1b2b2ed), and the laid-out ``gt_rin`` grows from 8,904 to 14,461 cells. The least hold margins left at BC are 3.8 ps in ``gt_csr``, 7.0 ps in ``gt_rin`` and 7.2 ps in ``gt_srp``.
 
 Not run
 -------
