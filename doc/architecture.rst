@@ -321,6 +321,7 @@ The plan was followed with these changes, each reflected in :doc:`interface`:
 * A strobe carrying resync is accepted at any phase and redefines phase 0, so the block can recover from a shifted strobe without a reset.
 * A wrap of the bunch counter without BC0 raises out-of-sync and increments the orbit count, so a lost BC0 cannot leave the orbit number wrong.
 * The parity scrubber repairs an active word from a copy of the last applied value, never from the staging copy, so a staged but unapplied setting never becomes active early.
+* Every shadowed word reaches the logic through a register of ``gt_csr`` that takes the last applied copy while the active word's parity is bad, so a unit that copies a setting before the scrubber reaches the word still takes the right value. The apply loads that register together with the active copy, so no setting reaches a unit later than before.
 * An event with a link closed as missing, timed out or in error always passes the readout energy filter and is marked incomplete, so one bad link cannot discard an event.
 * Lost and flushed events are kept as runs of consecutive event numbers, and a new run starts wherever the numbering breaks, so every L1A keeps its own number across resyncs and event-counter resets.
 * A stored halo word is emptied by the lookup that uses it, so a silent neighbour is not taken for one that is on time an orbit later.
