@@ -158,8 +158,22 @@ Top-level ports
      - 1
      - out
      - interrupt, level, high while any enabled status bit is set
+   * - ``tp_valid_o``
+     - 1
+     - out
+     - test pulse, high for one cycle in a firing crossing (`Calibration sequencer`_), reset 0
+   * - ``tp_amplitude_o``
+     - 12
+     - out
+     - pulse amplitude of the latest firing, held until the next one, reset 0
+   * - ``tp_tower_mask_o``
+     - 32
+     - out
+     - towers whose front ends inject, tower ``t`` in bit ``t``, of the latest firing, held until the next one, reset 0
 
 The stream holds ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` stable while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low, and never lowers ``m_axis_tvalid`` before the beat is taken.
+
+``tp_valid_o`` is high in the fourth cycle after the strobe of the firing crossing at the ports (phase 4 at the ports), and ``tp_amplitude_o`` and ``tp_tower_mask_o`` take the values of the firing in that same cycle. All three come straight from registers.
 
 Timing and fast commands
 ------------------------
@@ -253,6 +267,8 @@ During the last orbit of the run each link has a gap detector that sees its upda
 When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the next BC0, when ``HIST_STATUS.APPLIED`` is set.
 
 The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
+
+Test pulses fired in the orbit gap would split the run of near-empty positions. ``HIST_MASK`` therefore names a window of bunch positions in which a capture counts as not occupied. A capture with bunch count ``bunch(X)`` is masked when ``HIST_MASK.ENABLE`` is set and ``(bunch(X) - HIST_MASK.START) mod N < HIST_MASK.LENGTH``. Its counts are then updated as for a record with no strip above ``OCC_LEVEL``, for every link. ``HIST_MASK`` is shadowed, and each capture uses the value active in its cycle. With ``ENABLE`` clear the histogram is as above.
 
 Primitive generator
 -------------------
@@ -498,6 +514,80 @@ A merge needs 16 resyncs or ECRs, each followed by an L1A, while events from bef
 
 Slots are allocated and released in event order, as a ring of 8. A normal event broadcasts its slot, event number, bunch count and the 32 flags of its record to every readout input. The ring index, event number and bunch of every open slot are held centrally. A slot is released when every builder has passed its event and the energy filter has decided it.
 
+Calibration sequencer
+---------------------
+
+The calibration sequencer fires test pulses into the tile's front ends in the orbit gaps, so that the response of every channel and strip can be measured in normal running. The calibration L1A that reads a pulse out is sent by the central trigger on the fast-command input, ``CAL_FIRE.DELAY`` crossings after the firing. The central trigger and every tile run the same schedule from the same fast command, so event numbers stay those of the central system and no local L1A is ever made. The schedule depends only on the settings, the commands and the timing, never on what becomes of an event.
+
+A sequence is a table of eight steps. Step ``j`` has a 12-bit amplitude and a pulse count in ``CAL_STEP[j]`` and a tower mask in ``CAL_MASK[j]``. A sequence runs steps 0 to ``CAL_CFG.STEPS - 1``, ``COUNT`` pulses each, once or, with ``CAL_CFG.LOOP`` set, again and again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Setting
+     - Meaning
+   * - ``CAL_CFG.STEPS``
+     - steps per pass, 1 to 8, 0 acts as 1 and values above 8 act as 8
+   * - ``CAL_CFG.LOOP``
+     - start again at step 0 after the last step
+   * - ``CAL_CFG.ZS_MODE``
+     - zero-suppression mode of calibration events, coded as ``ZS_CFG.MODE``
+   * - ``CAL_CFG.PERIOD``
+     - orbits from one firing orbit to the next, 1 to 255, 0 acts as 1
+   * - ``CAL_FIRE.FIRE_BUNCH``
+     - bunch count of the firing crossing
+   * - ``CAL_FIRE.DELAY``
+     - crossings from a firing to its calibration crossing, 1 to 1,023, 0 acts as 1
+   * - ``CAL_STEP[j].AMPLITUDE``
+     - pulse amplitude of step ``j``
+   * - ``CAL_STEP[j].COUNT``
+     - pulses of step ``j``, 1 to 255, 0 acts as 1
+   * - ``CAL_MASK[j]``
+     - towers that inject in step ``j``, tower ``t`` in bit ``t``
+
+All of them are shadowed. The sequencer acts once per crossing, in phase 3 at the ports, with the active values of that cycle, which include those applied at a BC0 of the same crossing.
+
+Start and stop
+~~~~~~~~~~~~~~
+
+``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe comes after the write has completed, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write.
+
+Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing.
+
+Firing
+~~~~~~
+
+The orbit of the start crossing is a firing orbit. After each firing orbit the next one begins ``PERIOD`` orbits later, with the ``PERIOD`` active at the first crossing of that firing orbit, and orbits are counted at every crossing with bunch count 0. In a firing orbit a firing is due in the crossing whose bunch count equals ``FIRE_BUNCH``. When ``FIRE_BUNCH`` is at or above the applied orbit length ``N``, the firing is instead due in the first crossing of the firing orbit, and it is skipped.
+
+In every crossing the sequencer first decides a pending calibration crossing (below) and then handles a due firing:
+
+* A firing is skipped when a calibration crossing is still pending or when ``FIRE_BUNCH`` is at or above ``N``. A skipped firing counts in ``CAL_COUNT_C.SKIPPED`` and changes neither the step nor the pulse.
+* Otherwise the sequencer fires. ``tp_valid_o`` pulses and ``tp_amplitude_o`` and ``tp_tower_mask_o`` take the amplitude and mask of the current step. The step, the pulse number, the amplitude and the mask are latched into the pending record, together with ``DELAY``, and the firing counts in ``CAL_COUNT_A.FIRED``.
+* The schedule then advances. The pulse number becomes ``pulse + 1``. When that is at least the step's ``COUNT``, the pulse number becomes 0 and the step ``step + 1``. When the step is then at least ``STEPS``, the pass ends. Both compares are "at least", so a count or ``STEPS`` lowered below the current position ends the step or the pass at the next firing instead of wrapping.
+* At the end of a pass with ``LOOP`` set, the step and pulse return to 0 and ``CAL_STATUS.PASS`` adds one (modulo ``2**16``). Without ``LOOP`` the sequencer fires no more, and the sequence ends when the calibration crossing of this last firing has been decided. ``CAL_STATUS.DONE`` is then set, ``RUNNING`` cleared, and ``IRQ_STATUS.CAL_DONE`` raised.
+
+Calibration crossings
+~~~~~~~~~~~~~~~~~~~~~
+
+The calibration crossing of a firing in crossing ``F`` is the crossing with crossing count ``F + DELAY``, counted in crossings and so possibly in a later orbit. At most one calibration crossing is pending at a time, so ``DELAY`` must not exceed ``PERIOD x N`` if no firing is to be skipped. ``DELAY`` equal to ``PERIOD x N`` works, because the calibration crossing is decided before the firing in the same crossing.
+
+The calibration crossing is decided in its phase 3 at the ports. The first L1A executed in that crossing up to then is a calibration event, marked with the pending record, and the pending record is freed. An L1A of a misplaced strobe later in the crossing is a physics event. It counts in ``CAL_COUNT_A.READ_OUT`` when it becomes a normal event and in ``CAL_COUNT_B.REFUSED`` when it becomes an empty or lost event. A resync in the same crossing is applied first, so the L1A is event 0 and classified as after every resync. When no L1A has been executed in the calibration crossing by its phase 3, the pulse counts in ``CAL_COUNT_B.MISSED`` and the pending record is freed. An L1A in any other crossing is a physics event. Nothing is fired again, and the counters and the calibration word let software find refused, missed and flushed pulses and run them again.
+
+The front end must delay the pulse so that it appears in the data of the crossing that a calibration L1A reads. With a front-end pulse offset of ``K`` crossings, the pulse fired in crossing ``F`` appears in the trigger frames and readout samples of crossing ``F + K``, and ``DELAY`` is ``L1B_LATENCY + K``.
+
+Calibration events
+~~~~~~~~~~~~~~~~~~
+
+A calibration event is classified as normal, empty or lost exactly as a physics event, and takes an event number and an L1A FIFO entry the same way. Its slot opens with ``CAL_CFG.ZS_MODE`` in place of ``ZS_CFG.MODE`` and with ``TIME_CFG.MODE`` 0, each taken as active in phase 3 of the crossing after the L1A crossing. The thresholds and the force mask are those of physics events. The readout energy filter never rejects a calibration event. Its fragment is a normal fragment of version 1, with header status bit 12 set and the calibration word in word 3 of flag-block beat 1. An empty calibration fragment carries status bit 12. Lost and flushed fragments are as for any other event.
+
+The calibration word is ``{5'b0, step[2:0], pulse[7:0], 4'b0, amplitude[11:0]}`` of the pending record.
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+``CAL_STATUS`` shows ``ARMED`` from the start command until the start crossing, ``RUNNING`` from the start crossing until the sequence ends or is stopped, ``DONE`` from the end of a single sequence until the next start command, ``PENDING`` while a calibration crossing is pending, and the step and pulse number of the next firing (0 and 0 once a sequence has ended), with ``PASS``. The five counters ``FIRED``, ``READ_OUT``, ``REFUSED``, ``MISSED`` and ``SKIPPED`` are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
+
 Readout links
 -------------
 
@@ -551,7 +641,7 @@ A trailer marker ends the packet where it appears, so a trailer before word 77 i
 Zero suppression
 ~~~~~~~~~~~~~~~~
 
-The settings in force for an event (mode, thresholds and force mask) are those active in phase 3 of the crossing after its L1A crossing, when its slot is opened. The apply of a BC0 comes earlier in that crossing, so an L1A in the crossing just before a BC0 takes the values applied at that BC0. A channel's peak is the largest of its six samples. The channel is kept when:
+The settings in force for an event (mode, thresholds and force mask) are those active in phase 3 of the crossing after its L1A crossing, when its slot is opened. The apply of a BC0 comes earlier in that crossing, so an L1A in the crossing just before a BC0 takes the values applied at that BC0. For a calibration event ``CAL_CFG.ZS_MODE`` stands in for ``ZS_CFG.MODE`` throughout this section and the next. A channel's peak is the largest of its six samples. The channel is kept when:
 
 * ``ZS_CFG.MODE`` is 0 (off), or
 * its bit in the link's ``FORCE_MASK`` is set (a forced channel), or
@@ -573,7 +663,7 @@ Every readout input forms an amplitude-weighted time for the channels of an even
    timed    = S > A
    in_time  = TLO * S <= 32 * W <= THI * S
 
-``S`` fits 18 bits and ``W`` 19 bits. ``TLO`` and ``THI`` are in 1/32 of a sample, so a channel is in time when its mean sample index ``W / S`` lies in ``[TLO / 32, THI / 32]``. No quotient is formed, and a window with ``TLO`` above ``THI`` has every timed channel out of time.
+``S`` fits 18 bits and ``W`` 19 bits. ``TLO`` and ``THI`` are in 1/32 of a sample, so a channel is in time when its mean sample index ``W / S`` lies in ``[TLO / 32, THI / 32]``. No quotient is formed, and a window with ``TLO`` above ``THI`` has every timed channel out of time. A calibration event is taken with ``TIME_CFG.MODE`` 0.
 
 A channel is judged when ``TIME_CFG.MODE`` is not 0, ``ZS_CFG.MODE`` is not 0 and its peak exceeds the threshold of the zero-suppression rule for its tower (``ZS_THR.NORMAL`` in global mode or for a LOW flag, ``ZS_THR.MINIMAL`` for any other flag in selective mode). Its force-mask bit does not matter for judging. A judged channel that is timed and not in time is late, and its bit is set in the link's late mask. Channels that are not judged, including forced channels below the threshold and every channel with ``S`` at or below ``A``, are never late.
 
@@ -603,7 +693,7 @@ When every link has closed a slot, the event's readout energy is:
 
    E = clamp(sum of kept peaks - forced * FILTER_PEDESTAL + others * FILTER_THR_LOSS, 0, 2**28 - 1)
 
-summed over links whose packet closed without error. The bits ``above_min = E > FILTER_MIN``, ``above_max = E > FILTER_MAX`` and ``in_window`` are formed from the active pair, which ``CMD.FILTER_LATCH`` copies from ``FILTER_MIN_STAGE`` and ``FILTER_MAX_STAGE``. An event with any link closed as missing, timed out or in error is incomplete: it always passes and its header status says so. When ``FILTER_CFG.ENABLE`` is set and a complete event is not in window, the event is rejected. Its blocks are discarded, its slot is released and a two-beat rejected fragment is sent. The decision uses the active pair at the time the last link closes, so software latches new thresholds while no event is pending or accepts either pair for events in flight.
+summed over links whose packet closed without error. The bits ``above_min = E > FILTER_MIN``, ``above_max = E > FILTER_MAX`` and ``in_window`` are formed from the active pair, which ``CMD.FILTER_LATCH`` copies from ``FILTER_MIN_STAGE`` and ``FILTER_MAX_STAGE``. An event with any link closed as missing, timed out or in error is incomplete: it always passes and its header status says so. When ``FILTER_CFG.ENABLE`` is set and a complete event that is not a calibration event is not in window, the event is rejected. A calibration event is never rejected, and its status bits 4 to 8 are formed as for any other event. Its blocks are discarded, its slot is released and a two-beat rejected fragment is sent. The decision uses the active pair at the time the last link closes, so software latches new thresholds while no event is pending or accepts either pair for events in flight.
 
 Fragments
 ---------
@@ -655,10 +745,12 @@ Status bits:
      - candidate part had a corrected single error
    * - 11
      - candidate part bad
-   * - 15 to 12
+   * - 12
+     - calibration event (`Calibration sequencer`_)
+   * - 15 to 13
      - zero
 
-Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits (0 to 3, 10 and 11) and bit 9. Rejected fragments also carry bits 4 to 8.
+Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits (0 to 3, 10 and 11), bit 9 and bit 12. Rejected fragments also carry bits 4 to 8.
 
 A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the candidate block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
 
@@ -690,7 +782,7 @@ Flag block:
    * - 0
      - words 0 and 1 the flags of towers 0 to 15 and 16 to 31 (2 bits per tower, tower ``t`` at bits ``[2(t%16)+1:2(t%16)]``), words 2 and 3 the classes packed the same way
    * - 1
-     - word 0 ``{4'b0, E[27:0]}``, word 1 ``{forced[15:0], others[15:0]}`` summed over the complete links, word 2 ``{24'b0, halo_missing[7:0]}``, word 3 zero
+     - word 0 ``{4'b0, E[27:0]}``, word 1 ``{forced[15:0], others[15:0]}`` summed over the complete links, word 2 ``{24'b0, halo_missing[7:0]}``, word 3 the calibration word of a calibration event and zero otherwise
 
 Candidate block:
 
@@ -903,7 +995,11 @@ Orbits of 64 to 256 crossings are used in every test.
      - after a word slip the link is locked again at the end of the fourth clean frame, with ``UNLOCK_COUNT`` 15
    * - resync
      - the last beat of event 0's fragment leaves within 64 crossings of the resync crossing, starting from FULL with an L1A in the resync crossing
+   * - throughput with calibration
+     - the throughput traffic with its L1As kept out of the gap window, and one calibration event with ``CAL_CFG.ZS_MODE`` 0 every 512 crossings (``PERIOD x N`` 512); the throttle never goes past WARNING, the output occupancy high-water mark stays under 512 beats and no fragment is lost
 
 The shower and noise model for the throughput target: every crystal sample is a pedestal of 100 counts plus Gaussian noise of 2 counts RMS, rounded and clamped to 0 to 32,767. Half of the events carry one shower in a random tower, with the shower's energy uniform between 1,000 and 20,000 counts. The shower's central crystal is a random crystal of that tower and receives 60% of the energy, and a crystal at Manhattan distance ``k`` crystals receives ``0.6 E exp(-k)``. The six samples of a crystal with amplitude ``A`` are ``A`` times 0, 0.3, 1.0, 0.7, 0.4 and 0.2 plus pedestal and noise. The trigger data mark the shower's tower high and no other tower. ``ZS_THR.MINIMAL`` is 110 (five noise RMS above pedestal) and ``ZS_THR.NORMAL`` is 140. The stress case with the minimal threshold at 0 is reported beside the target.
 
 With pile-up, every crystal outside the shower independently carries, with probability 0.05, a pile-up pulse of amplitude uniform between 100 and 2,000 counts from another crossing, added to its samples with the same shape shifted by ``d`` samples, ``d`` being -2 or +2 with equal probability (shape index ``i - d``, zero outside 0 to 5). Shower pulses are not shifted. The unshifted shape has its weighted mean at 2.69 samples (86 in 1/32), and the shifted ones at 0.91 and 4.2 samples (29 and 135 in 1/32).
+
+The front-end model of the tests has a pulse offset of 2 crossings. A pulse of amplitude ``A`` and tower mask ``M`` fired in crossing ``F`` adds, in crossing ``F + 2``, ``A`` to every strip of every tower in ``M`` in its trigger frame (clamped to 14 bits), and ``A`` times the pulse shape above to the samples of every channel of every tower in ``M`` in the readout packet of an L1A in crossing ``F + 2 + L1B_LATENCY``, because the front end keeps its samples for the latency, as the latency buffer keeps the trigger record.

@@ -23,7 +23,7 @@ package gt_regs_pkg;
 
   // cmd
   localparam logic [15:0] CMD_ADDR = 16'h0008;
-  localparam logic [31:0] CMD_MASK = 32'h0000000F;
+  localparam logic [31:0] CMD_MASK = 32'h0000003F;
   localparam logic [31:0] CMD_RESET = 32'h00000000;
   localparam int unsigned CMD_COUNTER_CLEAR_LSB = 0;
   localparam int unsigned CMD_COUNTER_CLEAR_W = 1;
@@ -33,6 +33,10 @@ package gt_regs_pkg;
   localparam int unsigned CMD_FILTER_LATCH_W = 1;
   localparam int unsigned CMD_SPY_ARM_LSB = 3;
   localparam int unsigned CMD_SPY_ARM_W = 1;
+  localparam int unsigned CMD_CAL_START_LSB = 4;
+  localparam int unsigned CMD_CAL_START_W = 1;
+  localparam int unsigned CMD_CAL_STOP_LSB = 5;
+  localparam int unsigned CMD_CAL_STOP_W = 1;
 
   // status
   localparam logic [15:0] STATUS_ADDR = 16'h000C;
@@ -62,7 +66,7 @@ package gt_regs_pkg;
 
   // irq_status
   localparam logic [15:0] IRQ_STATUS_ADDR = 16'h0014;
-  localparam logic [31:0] IRQ_STATUS_MASK = 32'h000003FF;
+  localparam logic [31:0] IRQ_STATUS_MASK = 32'h000007FF;
   localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
   localparam int unsigned IRQ_STATUS_OUT_OF_SYNC_LSB = 0;
   localparam int unsigned IRQ_STATUS_OUT_OF_SYNC_W = 1;
@@ -84,13 +88,15 @@ package gt_regs_pkg;
   localparam int unsigned IRQ_STATUS_READOUT_ERROR_W = 1;
   localparam int unsigned IRQ_STATUS_RUN_MERGE_LSB = 9;
   localparam int unsigned IRQ_STATUS_RUN_MERGE_W = 1;
+  localparam int unsigned IRQ_STATUS_CAL_DONE_LSB = 10;
+  localparam int unsigned IRQ_STATUS_CAL_DONE_W = 1;
 
   // irq_mask
   localparam logic [15:0] IRQ_MASK_ADDR = 16'h0018;
-  localparam logic [31:0] IRQ_MASK_MASK = 32'h000003FF;
+  localparam logic [31:0] IRQ_MASK_MASK = 32'h000007FF;
   localparam logic [31:0] IRQ_MASK_RESET = 32'h00000000;
   localparam int unsigned IRQ_MASK_ENABLE_LSB = 0;
-  localparam int unsigned IRQ_MASK_ENABLE_W = 10;
+  localparam int unsigned IRQ_MASK_ENABLE_W = 11;
 
   // bunch
   localparam logic [15:0] BUNCH_ADDR = 16'h001C;
@@ -234,6 +240,17 @@ package gt_regs_pkg;
   localparam logic [31:0] HIST_OUT_OF_RANGE_RESET = 32'h00000000;
   localparam int unsigned HIST_OUT_OF_RANGE_VALUE_LSB = 0;
   localparam int unsigned HIST_OUT_OF_RANGE_VALUE_W = 32;
+
+  // hist_mask
+  localparam logic [15:0] HIST_MASK_ADDR = 16'h0074;
+  localparam logic [31:0] HIST_MASK_MASK = 32'h8FFF0FFF;
+  localparam logic [31:0] HIST_MASK_RESET = 32'h00000000;
+  localparam int unsigned HIST_MASK_START_LSB = 0;
+  localparam int unsigned HIST_MASK_START_W = 12;
+  localparam int unsigned HIST_MASK_LENGTH_LSB = 16;
+  localparam int unsigned HIST_MASK_LENGTH_W = 12;
+  localparam int unsigned HIST_MASK_ENABLE_LSB = 31;
+  localparam int unsigned HIST_MASK_ENABLE_W = 1;
 
   // hist_phase
   localparam logic [15:0] HIST_PHASE_ADDR = 16'h0080;
@@ -653,6 +670,92 @@ package gt_regs_pkg;
   localparam int unsigned SPY_STATUS_BEATS_LSB = 16;
   localparam int unsigned SPY_STATUS_BEATS_W = 10;
 
+  // cal_cfg
+  localparam logic [15:0] CAL_CFG_ADDR = 16'h0800;
+  localparam logic [31:0] CAL_CFG_MASK = 32'h00FF031F;
+  localparam logic [31:0] CAL_CFG_RESET = 32'h00010001;
+  localparam int unsigned CAL_CFG_STEPS_LSB = 0;
+  localparam int unsigned CAL_CFG_STEPS_W = 4;
+  localparam int unsigned CAL_CFG_LOOP_LSB = 4;
+  localparam int unsigned CAL_CFG_LOOP_W = 1;
+  localparam int unsigned CAL_CFG_ZS_MODE_LSB = 8;
+  localparam int unsigned CAL_CFG_ZS_MODE_W = 2;
+  localparam int unsigned CAL_CFG_PERIOD_LSB = 16;
+  localparam int unsigned CAL_CFG_PERIOD_W = 8;
+
+  // cal_fire
+  localparam logic [15:0] CAL_FIRE_ADDR = 16'h0804;
+  localparam logic [31:0] CAL_FIRE_MASK = 32'h03FF0FFF;
+  localparam logic [31:0] CAL_FIRE_RESET = 32'h00010000;
+  localparam int unsigned CAL_FIRE_FIRE_BUNCH_LSB = 0;
+  localparam int unsigned CAL_FIRE_FIRE_BUNCH_W = 12;
+  localparam int unsigned CAL_FIRE_DELAY_LSB = 16;
+  localparam int unsigned CAL_FIRE_DELAY_W = 10;
+
+  // cal_status
+  localparam logic [15:0] CAL_STATUS_ADDR = 16'h0808;
+  localparam logic [31:0] CAL_STATUS_MASK = 32'hFFFFFF7F;
+  localparam logic [31:0] CAL_STATUS_RESET = 32'h00000000;
+  localparam int unsigned CAL_STATUS_ARMED_LSB = 0;
+  localparam int unsigned CAL_STATUS_ARMED_W = 1;
+  localparam int unsigned CAL_STATUS_RUNNING_LSB = 1;
+  localparam int unsigned CAL_STATUS_RUNNING_W = 1;
+  localparam int unsigned CAL_STATUS_DONE_LSB = 2;
+  localparam int unsigned CAL_STATUS_DONE_W = 1;
+  localparam int unsigned CAL_STATUS_PENDING_LSB = 3;
+  localparam int unsigned CAL_STATUS_PENDING_W = 1;
+  localparam int unsigned CAL_STATUS_STEP_LSB = 4;
+  localparam int unsigned CAL_STATUS_STEP_W = 3;
+  localparam int unsigned CAL_STATUS_PULSE_LSB = 8;
+  localparam int unsigned CAL_STATUS_PULSE_W = 8;
+  localparam int unsigned CAL_STATUS_PASS_LSB = 16;
+  localparam int unsigned CAL_STATUS_PASS_W = 16;
+
+  // cal_count_a
+  localparam logic [15:0] CAL_COUNT_A_ADDR = 16'h080C;
+  localparam logic [31:0] CAL_COUNT_A_MASK = 32'hFFFFFFFF;
+  localparam logic [31:0] CAL_COUNT_A_RESET = 32'h00000000;
+  localparam int unsigned CAL_COUNT_A_FIRED_LSB = 0;
+  localparam int unsigned CAL_COUNT_A_FIRED_W = 16;
+  localparam int unsigned CAL_COUNT_A_READ_OUT_LSB = 16;
+  localparam int unsigned CAL_COUNT_A_READ_OUT_W = 16;
+
+  // cal_count_b
+  localparam logic [15:0] CAL_COUNT_B_ADDR = 16'h0810;
+  localparam logic [31:0] CAL_COUNT_B_MASK = 32'hFFFFFFFF;
+  localparam logic [31:0] CAL_COUNT_B_RESET = 32'h00000000;
+  localparam int unsigned CAL_COUNT_B_REFUSED_LSB = 0;
+  localparam int unsigned CAL_COUNT_B_REFUSED_W = 16;
+  localparam int unsigned CAL_COUNT_B_MISSED_LSB = 16;
+  localparam int unsigned CAL_COUNT_B_MISSED_W = 16;
+
+  // cal_count_c
+  localparam logic [15:0] CAL_COUNT_C_ADDR = 16'h0814;
+  localparam logic [31:0] CAL_COUNT_C_MASK = 32'h0000FFFF;
+  localparam logic [31:0] CAL_COUNT_C_RESET = 32'h00000000;
+  localparam int unsigned CAL_COUNT_C_SKIPPED_LSB = 0;
+  localparam int unsigned CAL_COUNT_C_SKIPPED_W = 16;
+
+  // cal_step
+  localparam logic [15:0] CAL_STEP_ADDR = 16'h0820;
+  localparam logic [31:0] CAL_STEP_MASK = 32'h00FF0FFF;
+  localparam int unsigned CAL_STEP_COUNT = 8;
+  localparam int unsigned CAL_STEP_STRIDE = 4;
+  localparam logic [31:0] CAL_STEP_RESET = 32'h00010000;
+  localparam int unsigned CAL_STEP_AMPLITUDE_LSB = 0;
+  localparam int unsigned CAL_STEP_AMPLITUDE_W = 12;
+  localparam int unsigned CAL_STEP_COUNT_LSB = 16;
+  localparam int unsigned CAL_STEP_COUNT_W = 8;
+
+  // cal_mask
+  localparam logic [15:0] CAL_MASK_ADDR = 16'h0840;
+  localparam logic [31:0] CAL_MASK_MASK = 32'hFFFFFFFF;
+  localparam int unsigned CAL_MASK_COUNT = 8;
+  localparam int unsigned CAL_MASK_STRIDE = 4;
+  localparam logic [31:0] CAL_MASK_RESET = 32'h00000000;
+  localparam int unsigned CAL_MASK_MASK_LSB = 0;
+  localparam int unsigned CAL_MASK_MASK_W = 32;
+
   // tl_count_a
   localparam logic [15:0] TL_COUNT_A_ADDR = 16'h1000;
   localparam logic [31:0] TL_COUNT_A_MASK = 32'hFFFFFFFF;
@@ -745,36 +848,61 @@ package gt_regs_pkg;
   localparam int unsigned SPY_DATA_VALUE_W = 32;
 
   // shadowed words in address order
-  localparam int unsigned SHADOW_WORDS = 160;
+  localparam int unsigned SHADOW_WORDS = 179;
   localparam int unsigned ORBIT_LEN_SHADOW = 0;
   localparam int unsigned TIMING_CFG_SHADOW = 1;
   localparam int unsigned LINK_DELAY_SHADOW = 2;
   localparam int unsigned LINK_DELAY_SHADOW_STEP = 1;
-  localparam int unsigned TPG_CFG_SHADOW = 6;
-  localparam int unsigned TPG_FG_MIN_SHADOW = 7;
-  localparam int unsigned TPG_TAP_SHADOW = 8;
+  localparam int unsigned HIST_MASK_SHADOW = 6;
+  localparam int unsigned TPG_CFG_SHADOW = 7;
+  localparam int unsigned TPG_FG_MIN_SHADOW = 8;
+  localparam int unsigned TPG_TAP_SHADOW = 9;
   localparam int unsigned TPG_TAP_SHADOW_STEP = 1;
-  localparam int unsigned STRIP_MAP_SHADOW = 14;
+  localparam int unsigned STRIP_MAP_SHADOW = 15;
   localparam int unsigned STRIP_MAP_SHADOW_STEP = 1;
-  localparam int unsigned SEGMENT_A_SHADOW = 54;
+  localparam int unsigned SEGMENT_A_SHADOW = 55;
   localparam int unsigned SEGMENT_A_SHADOW_STEP = 2;
-  localparam int unsigned SEGMENT_B_SHADOW = 55;
+  localparam int unsigned SEGMENT_B_SHADOW = 56;
   localparam int unsigned SEGMENT_B_SHADOW_STEP = 2;
-  localparam int unsigned TET_OFFSET_SHADOW = 86;
-  localparam int unsigned TET_MIN_SHADOW = 87;
-  localparam int unsigned TET_MAX_SHADOW = 88;
-  localparam int unsigned CLU_SEED_SHADOW = 89;
-  localparam int unsigned CLU_CFG_SHADOW = 90;
-  localparam int unsigned SRP_THR_SHADOW = 91;
+  localparam int unsigned TET_OFFSET_SHADOW = 87;
+  localparam int unsigned TET_MIN_SHADOW = 88;
+  localparam int unsigned TET_MAX_SHADOW = 89;
+  localparam int unsigned CLU_SEED_SHADOW = 90;
+  localparam int unsigned CLU_CFG_SHADOW = 91;
+  localparam int unsigned SRP_THR_SHADOW = 92;
   localparam int unsigned SRP_THR_SHADOW_STEP = 1;
-  localparam int unsigned ZS_CFG_SHADOW = 123;
-  localparam int unsigned ZS_THR_SHADOW = 124;
-  localparam int unsigned TIME_CFG_SHADOW = 125;
-  localparam int unsigned TIME_PED_SHADOW = 126;
-  localparam int unsigned TIME_AMP_SHADOW = 127;
-  localparam int unsigned FORCE_MASK_SHADOW = 128;
+  localparam int unsigned ZS_CFG_SHADOW = 124;
+  localparam int unsigned ZS_THR_SHADOW = 125;
+  localparam int unsigned TIME_CFG_SHADOW = 126;
+  localparam int unsigned TIME_PED_SHADOW = 127;
+  localparam int unsigned TIME_AMP_SHADOW = 128;
+  localparam int unsigned FORCE_MASK_SHADOW = 129;
   localparam int unsigned FORCE_MASK_SHADOW_STEP = 1;
-  localparam logic [159:0][15:0] SHADOW_ADDR = {
+  localparam int unsigned CAL_CFG_SHADOW = 161;
+  localparam int unsigned CAL_FIRE_SHADOW = 162;
+  localparam int unsigned CAL_STEP_SHADOW = 163;
+  localparam int unsigned CAL_STEP_SHADOW_STEP = 1;
+  localparam int unsigned CAL_MASK_SHADOW = 171;
+  localparam int unsigned CAL_MASK_SHADOW_STEP = 1;
+  localparam logic [178:0][15:0] SHADOW_ADDR = {
+      16'h085C,
+      16'h0858,
+      16'h0854,
+      16'h0850,
+      16'h084C,
+      16'h0848,
+      16'h0844,
+      16'h0840,
+      16'h083C,
+      16'h0838,
+      16'h0834,
+      16'h0830,
+      16'h082C,
+      16'h0828,
+      16'h0824,
+      16'h0820,
+      16'h0804,
+      16'h0800,
       16'h05FC,
       16'h05F8,
       16'h05F4,
@@ -929,6 +1057,7 @@ package gt_regs_pkg;
       16'h0108,
       16'h0104,
       16'h0100,
+      16'h0074,
       16'h005C,
       16'h0058,
       16'h0054,
@@ -936,7 +1065,25 @@ package gt_regs_pkg;
       16'h002C,
       16'h0028
   };
-  localparam logic [159:0][31:0] SHADOW_MASK = {
+  localparam logic [178:0][31:0] SHADOW_MASK = {
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h00FF0FFF,
+      32'h03FF0FFF,
+      32'h00FF031F,
       32'h01FFFFFF,
       32'h01FFFFFF,
       32'h01FFFFFF,
@@ -1091,6 +1238,7 @@ package gt_regs_pkg;
       32'h000003FF,
       32'h0000FFFF,
       32'h0000FF1F,
+      32'h8FFF0FFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1098,7 +1246,25 @@ package gt_regs_pkg;
       32'h0FFF0007,
       32'h00001FFF
   };
-  localparam logic [159:0][31:0] SHADOW_RESET = {
+  localparam logic [178:0][31:0] SHADOW_RESET = {
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010000,
+      32'h00010001,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1253,6 +1419,7 @@ package gt_regs_pkg;
       32'h00000001,
       32'h00000000,
       32'h0000E600,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
