@@ -318,6 +318,9 @@ package gt_pkg;
     logic [7:0]                        hist_gap_len;
     logic [HIST_COUNT_W-1:0]           hist_near_empty;
     logic [STRIP_W-1:0]                hist_occupancy_level;
+    logic                              hist_mask_enable;
+    logic [BUNCH_W-1:0]                hist_mask_start;
+    logic [BUNCH_W-1:0]                hist_mask_length;
   } gt_bxa_cfg_t;
 
   typedef struct packed {
@@ -362,6 +365,73 @@ package gt_pkg;
     gt_throttle_level_t hyst;
   } gt_throttle_cfg_t;
 
+  // calibration sequencer
+  localparam int unsigned CAL_STEPS = 8;
+  localparam int unsigned CAL_STEP_W = $clog2(CAL_STEPS);
+  localparam int unsigned CAL_STEPS_FIELD_W = 4;
+  localparam int unsigned CAL_AMP_W = 12;
+  localparam int unsigned CAL_PULSE_W = 8;
+  localparam int unsigned CAL_PERIOD_W = 8;
+  localparam int unsigned CAL_DELAY_W = 10;
+  localparam int unsigned CAL_COUNT_W = 16;
+  localparam int unsigned CAL_PASS_W = 16;
+
+  typedef struct packed {
+    logic [CAL_AMP_W-1:0]   amplitude;
+    logic [CAL_PULSE_W-1:0] count;
+    logic [NUM_TOWERS-1:0]  tower_mask;
+  } gt_cal_step_cfg_t;
+
+  // calibration settings, applied copies from the register block
+  typedef struct packed {
+    logic [CAL_STEPS_FIELD_W-1:0]       steps;
+    logic                               loop_enable;
+    logic [1:0]                         zs_mode;
+    logic [CAL_PERIOD_W-1:0]            period;
+    logic [BUNCH_W-1:0]                 fire_bunch;
+    logic [CAL_DELAY_W-1:0]             delay;
+    gt_cal_step_cfg_t [CAL_STEPS-1:0]   step;
+  } gt_cal_cfg_t;
+
+  // what a calibration event carries into its fragment, 23 bits of the calibration word
+  typedef struct packed {
+    logic [CAL_STEP_W-1:0]  step;
+    logic [CAL_PULSE_W-1:0] pulse;
+    logic [CAL_AMP_W-1:0]   amplitude;
+  } gt_cal_word_t;
+
+  // calibration mark of an event; from gt_cal to gt_l1b it marks the calibration crossing
+  typedef struct packed {
+    logic         calibration;
+    gt_cal_word_t word;
+  } gt_cal_mark_t;
+
+  // outcome of the first L1A of a calibration crossing, one-cycle pulse
+  typedef struct packed {
+    logic valid;
+    logic refused;
+  } gt_cal_outcome_t;
+
+  typedef struct packed {
+    logic                   armed;
+    logic                   running;
+    logic                   done;
+    logic                   pending;
+    logic [CAL_STEP_W-1:0]  step;
+    logic [CAL_PULSE_W-1:0] pulse;
+    logic [CAL_PASS_W-1:0]  passes;
+  } gt_cal_status_t;
+
+  // calibration counter and interrupt pulses
+  typedef struct packed {
+    logic fired;
+    logic read_out;
+    logic refused;
+    logic missed;
+    logic skipped;
+    logic done;
+  } gt_cal_events_t;
+
   typedef enum logic [1:0] {
     TIME_OFF      = 2'd0,
     TIME_FLAG     = 2'd1,
@@ -392,6 +462,7 @@ package gt_pkg;
     logic [SAMPLE_W-1:0]                          filter_pedestal;
     logic [SAMPLE_W-1:0]                          filter_thr_loss;
     gt_time_cfg_t                                 time_cfg;
+    logic [1:0]                                   cal_zs_mode;
   } gt_readout_cfg_t;
 
   typedef enum logic [2:0] {
@@ -471,6 +542,7 @@ package gt_pkg;
     logic [SAMPLE_W-1:0]        zs_normal;
     logic [SAMPLE_W-1:0]        zs_minimal;
     gt_time_cfg_t               time_cfg;
+    logic                       calibration;
   } gt_slot_bcast_t;
 
   // one link closing a slot
@@ -531,6 +603,7 @@ package gt_pkg;
     logic [BUNCH_W-1:0] bunch;
     logic [ORBIT_W-1:0] orbit;
     logic [SLOT_W-1:0]  slot;
+    gt_cal_mark_t       cal;
     gt_trigger_record_t record;
   } gt_frag_desc_t;
 
