@@ -1,9 +1,11 @@
 import bisect
+import dataclasses
 import heapq
 from dataclasses import dataclass, field
 
+from .calib import CalibrationModel
 from .fragments import (
-    CAND_BAD, CAND_SINGLE, CLOSE_OK, EMPTY, EVENT_MASK, FIRST_BLOCK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST,
+    CALIBRATION, CAND_BAD, CAND_SINGLE, CLOSE_OK, EMPTY, EVENT_MASK, FIRST_BLOCK, FLAG_BAD, FLAG_SINGLE, FLUSHED, LOST,
     MAX_CANDIDATES, NORMAL, PRIM_BAD, PRIM_SINGLE, RECORD_STATUS, REJECTED, RENUMBERED, TYPE_NAMES,
     VERSION, VERSION_TIMING, TriggerRecord, data_block, decide, describe, flag_block, fragment, structure_errors,
     truncated, words_of,
@@ -124,6 +126,8 @@ class Event:
     alternative: list = None
     flushed_at: int = None
     double: bool = False
+    # the firing whose pending record marks a calibration event
+    calibration: object = None
 
     @property
     def name(self):
@@ -194,6 +198,7 @@ class ReadoutModel:
     def run(self):
         self.counters = Counters()
         self.links = [ReadoutLink(link) for link in range(NUM_LINKS)]
+        self.calibration = CalibrationModel(self.crossings, self.registers, self.resets).run()
         items = []
         for assert_cycle, release in self.resets:
             items.append((assert_cycle, 0, 0, "reset", (assert_cycle, release)))
@@ -294,7 +299,7 @@ class ReadoutModel:
         if not commands & L1A:
             return []
         events = []
-        for _ in range(1 + crossing.extra_l1as):
+        for position in range(1 + crossing.extra_l1as):
             event = Event(
                 ordinal=self.ordinal,
                 number=self.next_number,
@@ -302,6 +307,7 @@ class ReadoutModel:
                 cycle=crossing.start,
                 crossing=crossing,
                 epoch=self.epoch,
+                calibration=self.calibration.mark(crossing) if position == 0 else None,
             )
             event.index_in_epoch = self.epoch_events
             self.epoch_events += 1
@@ -413,6 +419,8 @@ class ReadoutModel:
         event.kind = kind
         event.allowed = allowed
         event.classified = True
+        if event.calibration is not None:
+            self.calibration.outcome(event, kind)
         if kind == LOST:
             if not self.full:
                 self.lost_intervals.append([t, None])
@@ -425,6 +433,9 @@ class ReadoutModel:
             return
         # the slot opens in phase 3 of the next crossing, after the apply of a BC0 in it
         settings = self.registers.suppression(t + CYCLES_PER_XING + 3)
+        if event.calibration is not None:
+            zs_mode = self.registers.field("CAL_CFG", "ZS_MODE", t + CYCLES_PER_XING + 3, active=True)
+            settings = dataclasses.replace(settings, mode=zs_mode, time_mode=TIME_OFF)
         timeout = max(self.registers.field("RIN_TIMEOUT", "VALUE", t), 2)
         event.slot = Slot(
             event=event.number,
@@ -544,6 +555,9 @@ class ReadoutModel:
             return
         crossing = event.crossing
         status = event.record.status & RECORD_STATUS
+        calibration = event.calibration
+        if calibration is not None:
+            status |= CALIBRATION
         if event.kind == EMPTY:
             self._emit(event, EMPTY, crossing.bunch, crossing.orbit, status)
             return
@@ -578,13 +592,14 @@ class ReadoutModel:
         )
         event.decision = decision
         event.decided = decided
-        if decision.reject:
+        if decision.reject and calibration is None:
             self.counters.rejected += 1
             event.expected_kind = REJECTED
             self._emit(event, REJECTED, crossing.bunch, crossing.orbit, status | decision.status)
             return
         timing = slot.settings.time_mode != TIME_OFF
-        body = event.record.trigger_block() + flag_block(event.record, decision) + event.record.candidate_block()
+        word = calibration.word if calibration is not None else 0
+        body = event.record.trigger_block() + flag_block(event.record, decision, word) + event.record.candidate_block()
         for builder in range(4):
             body += data_block(builder, results[8 * builder:8 * builder + 8], timing)
         self._emit(event, NORMAL, crossing.bunch, crossing.orbit, status | decision.status, body,

@@ -30,6 +30,7 @@ PRIM_SINGLE, PRIM_BAD, FLAG_SINGLE, FLAG_BAD = 0x1, 0x2, 0x4, 0x8
 FILTER_ENABLED, ABOVE_MIN, ABOVE_MAX, IN_WINDOW, INCOMPLETE = 0x10, 0x20, 0x40, 0x80, 0x100
 RENUMBERED = 0x200
 CAND_SINGLE, CAND_BAD = 0x400, 0x800
+CALIBRATION = 0x1000
 RECORD_STATUS = PRIM_SINGLE | PRIM_BAD | FLAG_SINGLE | FLAG_BAD | CAND_SINGLE | CAND_BAD
 
 
@@ -200,7 +201,8 @@ def data_block(builder, links, timing=False):
     return pack_words([header] + towers + channels)
 
 
-def flag_block(record, decision):
+def flag_block(record, decision, calibration=0):
+    """calibration: the calibration word of a calibration event, in word 3 of beat 1."""
     forced = decision.forced & 0xFFFF
     others = decision.others & 0xFFFF
     return [
@@ -210,7 +212,7 @@ def flag_block(record, decision):
             pack_fields(record.classes[:16], 2),
             pack_fields(record.classes[16:], 2),
         ]),
-        beat([decision.energy & ENERGY_MAX, (forced << 16) | others, record.halo_missing & 0xFF, 0]),
+        beat([decision.energy & ENERGY_MAX, (forced << 16) | others, record.halo_missing & 0xFF, calibration]),
     ]
 
 
@@ -328,7 +330,7 @@ def structure_errors(frag):
     version = (head[1] >> 25) & 0xF
     if version != VERSION and not (version == VERSION_TIMING and head[1] >> 29 == NORMAL):
         errors.append(f"header version {version}")
-    if (head[1] >> 12) & 0x1FFF or head[3] >> 28:
+    if (head[1] >> 12) & 0x1FFF or head[3] >> 29:
         errors.append("header reserved bits set")
     return errors
 
