@@ -85,7 +85,7 @@ async def fragment_layout(dut):
     assert (CAND_SINGLE, CAND_BAD, RENUMBERED) == (1 << 10, 1 << 11, 1 << 9)
     old = fragment(5, NORMAL, 1, 2, 0, [], version=0)
     assert words_of(old[0])[1] == 1 and structure_errors(Fragment(old)) == ["header version 0"]
-    for word, value in ((1, 1 << 12), (1, 1 << 24), (3, 1 << 28), (3, 1 << 31)):
+    for word, value in ((1, 1 << 12), (1, 1 << 24), (3, 1 << 29), (3, 1 << 31)):
         words = words_of(beats[0])
         words[word] |= value
         changed = [sum(w << (32 * k) for k, w in enumerate(words))]
