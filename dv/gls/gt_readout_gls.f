@@ -6,4 +6,5 @@
 ../models/gt_halo_model.sv
 ../tb_readout/gt_axis_sink.sv
 ../tb_readout/gt_readout_monitor.sv
+../tb/gt_tp_monitor.sv
 ../tb_readout/gt_readout_tb.sv

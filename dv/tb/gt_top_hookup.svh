@@ -19,6 +19,9 @@
   logic m_axis_tlast;
   logic m_axis_tvalid;
   logic [2:0] throttle;
+  logic tp_valid;
+  logic [CAL_AMP_W-1:0] tp_amplitude;
+  logic [NUM_TOWERS-1:0] tp_tower_mask;
 
   // halo ports, driven by the neighbour tiles
   logic halo_load = 1'b0;
@@ -110,7 +113,10 @@
       .prdata             (prdata),
       .pready             (pready),
       .pslverr            (pslverr),
-      .irq_o              (irq)
+      .irq_o              (irq),
+      .tp_valid_o         (tp_valid),
+      .tp_amplitude_o     (tp_amplitude),
+      .tp_tower_mask_o    (tp_tower_mask)
   );
 
   gt_halo_model #(
@@ -126,4 +132,15 @@
       .in_valid (halo_in_valid),
       .in_stamp (halo_in_stamp),
       .in_edge  (halo_in_edge)
+  );
+
+  gt_tp_monitor u_test_pulse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (log_flush),
+      .cycle        (cycle),
+      .fc_strobe    (fc_strobe),
+      .tp_valid     (tp_valid),
+      .tp_amplitude (tp_amplitude),
+      .tp_tower_mask(tp_tower_mask)
   );

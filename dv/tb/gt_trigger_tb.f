@@ -4,4 +4,5 @@
 ../models/gt_timing_rx_model.sv
 ../models/gt_halo_model.sv
 gt_trigger_monitor.sv
+gt_tp_monitor.sv
 gt_trigger_tb.sv

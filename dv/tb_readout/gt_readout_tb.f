@@ -5,4 +5,5 @@
 ../models/gt_halo_model.sv
 gt_axis_sink.sv
 gt_readout_monitor.sv
+../tb/gt_tp_monitor.sv
 gt_readout_tb.sv
