@@ -44,12 +44,15 @@ class Expect:
     def registers(self, run, **fields):
         for key, value in fields.items():
             name, field_name = key.split("__")
+            if name not in run.cal_registers:
+                self.failures.append(f"{name} not read")
+                continue
             seen = run.cal_registers[name][field_name]
             self.that(seen == value, f"{name}.{field_name} {seen}, the case expects {value}")
 
 
-async def play(dut, case, salt, crossings, cfg=None, stall=0, arm_at=None, during=None):
-    run = await calibration_run(dut, cfg or setup(), case, salt=salt, crossings=crossings, stall=stall)
+async def play(dut, case, salt, crossings, cfg=None, stall=0, arm_at=None, during=None, tail=120):
+    run = await calibration_run(dut, cfg or setup(), case, salt=salt, crossings=crossings, stall=stall, tail=tail)
     await arm(run, at=arm_at)
     if during is not None:
         await during(run)
@@ -201,7 +204,8 @@ async def lost_with_full_fifo(dut):
         release = plan.cycle(case.pulses[1].calibration + 8)
         start_sink_schedule(run, [(hold, SINK_HOLD, 0), (release, SINK_READY, 0)])
 
-    run, model, expect = await play(dut, case, salt=307, crossings=560, during=during)
+    # the front ends deliver the packets of the burst one after another, long after its L1As
+    run, model, expect = await play(dut, case, salt=307, crossings=560, during=during, tail=560)
     events = calibration_events(model)
     expect.that(case.pulses[1].calibration > burst["first"] + burst["spacing"] * (burst["count"] - 1),
                 "the burst does not end before the second calibration crossing")
