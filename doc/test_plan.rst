@@ -622,6 +622,101 @@ Registers
      - ``gt_csr_spy_cov.c_spy_capture_truncated``
      - ``csr_spy``
 
+Calibration sequencer
+---------------------
+
+``calibration_model`` compares the sequencer model with the central trigger's copy of the schedule
+over 300 random settings, skips included, and with schedules worked by hand: the start crossing after
+an ECR or resync, a write just before and just after the ECR strobe, ``DELAY`` equal to ``PERIOD x N``
+and one crossing more, ``FIRE_BUNCH`` beyond the orbit, a stop while a crossing is pending, a start and
+stop in one write, a pulse count lowered below the pulse number, a loop and a counter clear.
+
+The ``calibration_*`` tests run ``gt_top`` in the readout bench with orbits of 64 crossings,
+``L1B_LATENCY`` 20 and ``DELAY`` 22. The test's central trigger runs its own copy of the schedule from
+the ECR or resync that it sends and places the calibration L1As, and the front ends add every pulse to
+the data of crossing ``F + 2`` with a pulse offset of 2 crossings. The test-pulse port is compared with
+the model in every crossing, every fragment is compared bit for bit with the model, CRC-32 included,
+and the readout counters, ``CAL_STATUS``, ``CAL_COUNT_A`` to ``CAL_COUNT_C`` and
+``IRQ_STATUS.CAL_DONE`` are read at the end and compared. Every calibration fragment must carry status
+bit 12 and the central trigger's calibration word, and every masked tower must show the pulse in the
+trigger block and in all of its channels, so a wrong ``DELAY`` fails the test. Each test also checks
+the outcome that its case was built for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``calibration_sequence``
+     - three steps of 2, 1 and 2 pulses with their own masks and amplitudes, ``PERIOD`` 2, selective
+       suppression for physics events and none for calibration events, ending with ``DONE`` and
+       ``IRQ_STATUS.CAL_DONE``
+   * - ``calibration_loop``
+     - a looped sequence of two steps through two passes, then ``CMD.CAL_STOP``, with ``PASS`` 2 and
+       no ``DONE``
+   * - ``calibration_start_mid_orbit``
+     - ``CMD.CAL_START`` written mid-orbit after an ECR, ``ARMED`` read before the next ECR, and the
+       first firing in the orbit after that ECR
+   * - ``calibration_missed``
+     - the second calibration L1A withheld, counted in ``MISSED``
+   * - ``calibration_early_late``
+     - calibration L1As one crossing early and one crossing late, both physics events without bit 12,
+       and two missed pulses
+   * - ``calibration_busy``
+     - a physics L1A four crossings ahead with the busy level at one slot, so the calibration L1A gives
+       an empty fragment with bit 12 and is counted as refused
+   * - ``calibration_fifo_full``
+     - ``tready`` held while 66 physics L1As fill the L1A FIFO, so the calibration L1A is lost, gives a
+       lost fragment and is counted as refused
+   * - ``calibration_resync``
+     - a resync between a firing and its calibration crossing in the middle of a step, and an ECR
+       likewise, with 25% backpressure, leaving the schedule and the pending crossing unchanged
+
+The points are taken at the top-level ports, on the event stream, the test-pulse port, the fast
+commands and the register reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - normal calibration fragment
+     - ``gt_top_cov.c_cal_fragment_normal``
+     - every ``calibration_*`` test on the bench
+   * - empty calibration fragment
+     - ``gt_top_cov.c_cal_fragment_empty``
+     - ``calibration_busy``
+   * - pulse of a new step with another mask
+     - ``gt_top_cov.c_cal_step_change``
+     - ``calibration_sequence``
+   * - resync while a calibration crossing is pending
+     - ``gt_top_cov.c_cal_resync_pending``
+     - ``calibration_resync``
+   * - ``ARMED`` read before the start crossing
+     - ``gt_top_cov.c_cal_armed_read``
+     - ``calibration_start_mid_orbit``
+   * - ``IRQ_STATUS.CAL_DONE`` read set
+     - ``gt_top_cov.c_cal_done_read``
+     - ``calibration_sequence``
+   * - ``PASS`` of 2 read in a loop
+     - ``gt_top_cov.c_cal_two_passes_read``
+     - ``calibration_loop``
+   * - one missed pulse read
+     - ``gt_top_cov.c_cal_missed_read``
+     - ``calibration_missed``
+   * - two missed pulses read
+     - ``gt_top_cov.c_cal_missed_twice_read``
+     - ``calibration_early_late``
+   * - refused pulse read outside FULL
+     - ``gt_top_cov.c_cal_refused_read``
+     - ``calibration_busy``
+   * - refused pulse read in FULL
+     - ``gt_top_cov.c_cal_refused_full_read``
+     - ``calibration_fifo_full``
+
 Checked without a cover point
 -----------------------------
 
