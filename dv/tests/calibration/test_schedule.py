@@ -1,14 +1,16 @@
 import random
+from types import SimpleNamespace
 
 import cocotb
 
-from bench import CalSetup, CentralTrigger, Step
+from bench import PULSE_OFFSET, CalSetup, CentralTrigger, FrontEnd, Pulse, Step
 from gt_model.calib import CalibrationModel, calibration_word
 from gt_model.fragments import (
     CALIBRATION, EMPTY, Decision, Fragment, TriggerRecord, flag_block, fragment, structure_errors, words_of,
 )
 from gt_model.regs import REGS
 from gt_model.settings import RegisterTimeline
+from gt_model.showers import SHAPE, ShowerSource
 from gt_model.timing import BC0, ECR, L1A, RESYNC, Crossing
 from gt_model.trigger import ApbAccess
 
@@ -205,3 +207,22 @@ async def fragment_fields(dut):
     empty = fragment(3, EMPTY, 7, 9, CALIBRATION)
     assert CALIBRATION == 1 << 12 and Fragment(empty).status == CALIBRATION
     assert not structure_errors(Fragment(empty))
+
+
+@cocotb.test()
+async def front_end_pulse(dut):
+    """The samples of the L1A in crossing F + 2 + L1B_LATENCY carry the pulse in the masked towers only,
+    so a calibration L1A at any other distance from its firing reads no pulse."""
+    latency = 20
+    pulse = Pulse(fire=184, step=0, pulse=0, amplitude=1000, mask=0x5, calibration=184 + latency + PULSE_OFFSET)
+    front_end = FrontEnd(3, [pulse], latency, fraction=0.0)
+    front_end.plan = SimpleNamespace(l1as=[SimpleNamespace(index=pulse.calibration + shift) for shift in (-1, 0, 1)])
+    base = ShowerSource(3, fraction=0.0)
+    for ordinal in range(3):
+        for link in range(4):
+            samples, quiet = front_end.samples(ordinal, link), base.samples(ordinal, link)
+            if ordinal == 1 and (pulse.mask >> link) & 1:
+                added = [[a - b for a, b in zip(x, y)] for x, y in zip(samples, quiet)]
+                assert added == [[round(pulse.amplitude * w) for w in SHAPE]] * len(samples)
+            else:
+                assert samples == quiet, (ordinal, link)
