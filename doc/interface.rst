@@ -551,9 +551,9 @@ All of them are shadowed. The sequencer acts once per crossing, in phase 3 at th
 Start and stop
 ~~~~~~~~~~~~~~
 
-``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe comes after the write has completed, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write.
+``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe comes after the write has completed, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write. A stop leaves the step, the pulse number and the pass count as they are. A start or stop in the crossing that would end a single sequence ends it without setting ``DONE``.
 
-Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing.
+Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing. A crossing that a resync strobe cuts short before its phase 3 at the ports still decides a pending calibration crossing that it is, but it fires nothing and is not counted as the first crossing of an orbit, so a resync that cuts a crossing of bunch count 0 delays the schedule by an orbit.
 
 Firing
 ~~~~~~
@@ -572,7 +572,7 @@ Calibration crossings
 
 The calibration crossing of a firing in crossing ``F`` is the crossing with crossing count ``F + DELAY``, counted in crossings and so possibly in a later orbit. At most one calibration crossing is pending at a time, so ``DELAY`` must not exceed ``PERIOD x N`` if no firing is to be skipped. ``DELAY`` equal to ``PERIOD x N`` works, because the calibration crossing is decided before the firing in the same crossing.
 
-The calibration crossing is decided in its phase 3 at the ports. The first L1A executed in that crossing up to then is a calibration event, marked with the pending record, and the pending record is freed. An L1A of a misplaced strobe later in the crossing is a physics event. It counts in ``CAL_COUNT_A.READ_OUT`` when it becomes a normal event and in ``CAL_COUNT_B.REFUSED`` when it becomes an empty or lost event. A resync in the same crossing is applied first, so the L1A is event 0 and classified as after every resync. When no L1A has been executed in the calibration crossing by its phase 3, the pulse counts in ``CAL_COUNT_B.MISSED`` and the pending record is freed. An L1A in any other crossing is a physics event. Nothing is fired again, and the counters and the calibration word let software find refused, missed and flushed pulses and run them again.
+The calibration crossing is decided in its phase 3 at the ports. The first L1A of a strobe at phase 0 or 1 at the ports of that crossing is a calibration event, marked with the pending record, and the pending record is freed. An L1A of a misplaced strobe later in the crossing is a physics event. It counts in ``CAL_COUNT_A.READ_OUT`` when it becomes a normal event and in ``CAL_COUNT_B.REFUSED`` when it becomes an empty or lost event. A resync in the same crossing is applied first, so the L1A is event 0 and classified as after every resync. When no such L1A has come, the pulse counts in ``CAL_COUNT_B.MISSED`` and the pending record is freed. An L1A in any other crossing is a physics event. Nothing is fired again, and the counters and the calibration word let software find refused, missed and flushed pulses and run them again.
 
 The front end must delay the pulse so that it appears in the data of the crossing that a calibration L1A reads. With a front-end pulse offset of ``K`` crossings, the pulse fired in crossing ``F`` appears in the trigger frames and readout samples of crossing ``F + K``, and ``DELAY`` is ``L1B_LATENCY + K``.
 
