@@ -18,9 +18,6 @@ depends on nothing else, so it runs before the readout model classifies any even
 ``check_port(log, first, last)``
                       compares the logged port with the model in every crossing that begins in
                       [first, last], and returns failures
-
-L1As of misplaced strobes are taken as at phase 0 of their crossing, so the tests that use this model
-place their strobes at phase 0.
 """
 import bisect
 from dataclasses import dataclass, field
@@ -30,6 +27,8 @@ from .regs import REGS
 from .timing import CYCLES_PER_XING, ECR, L1A, RESYNC
 
 DECIDE_PHASE = 3
+# an L1A of a strobe up to this phase of the calibration crossing is the calibration event
+MARK_PHASE = 1
 PORT_PHASE = 4
 RESET_SETTLE = 3
 MAX_STEPS = 8
@@ -116,14 +115,13 @@ class State:
     counters: dict = field(default_factory=lambda: dict.fromkeys(COUNTERS, 0))
 
     def status(self):
-        ended = self.done or (not self.running and not self.armed)
         return dict(
             ARMED=int(self.armed),
             RUNNING=int(self.running),
             DONE=int(self.done),
             PENDING=int(self.pending is not None),
-            STEP=0 if ended else self.step & 7,
-            PULSE=0 if ended else self.pulse & 0xFF,
+            STEP=self.step & 7,
+            PULSE=self.pulse & 0xFF,
             PASS=self.passes,
         )
 
@@ -150,9 +148,11 @@ class CalibrationModel:
         for index, crossing in enumerate(self.crossings):
             decide = crossing.start + DECIDE_PHASE
             following = self.crossings[index + 1].start if index + 1 < len(self.crossings) else None
-            # a crossing cut short by a resync before its phase 3 is never acted on
+            # a crossing cut short by a resync before its phase 3 only decides a pending crossing
             if following is None or following > decide:
                 items.append((decide, 1, "crossing", index))
+            else:
+                items.append((following, 1, "cut", index))
         for cycle, address, data, strobe in self.registers.writes:
             if address == CMD_ADDRESS:
                 mask = sum(0xFF << (8 * b) for b in range(4) if (strobe >> b) & 1)
@@ -168,6 +168,8 @@ class CalibrationModel:
                 self.checked = max(self.checked, self._last_before(cycle))
             elif kind == "command":
                 self._command(cycle, payload)
+            elif kind == "cut":
+                self._decide(cycle, self.crossings[payload])
             else:
                 self._crossing(cycle, payload)
             self._record(cycle)
@@ -226,21 +228,7 @@ class CalibrationModel:
             state.due_done = due
 
         # the pending calibration crossing is decided before a firing
-        pending = state.pending
-        if pending is not None and crossing.xing == pending.target:
-            with_l1a = bool(crossing.commands & L1A)
-            self.decisions.append((crossing, pending, with_l1a))
-            if with_l1a:
-                self.marks[crossing.start] = pending
-            else:
-                self._count(cycle, "MISSED")
-            state.pending = None
-            if state.last_fired and state.running:
-                state.running = state.last_fired = False
-                state.done = True
-                state.step = state.pulse = 0
-                self.done_cycles.append(cycle)
-
+        self._decide(cycle, crossing)
         if not due:
             return
         if state.pending is not None or settings.fire_bunch >= settings.orbit_length:
@@ -274,6 +262,25 @@ class CalibrationModel:
                     state.passes = (state.passes + 1) & PASS_MASK
                 else:
                     state.last_fired = True
+
+    def _decide(self, cycle, crossing):
+        state = self.state
+        pending = state.pending
+        if pending is None or crossing.xing != pending.target:
+            return
+        phases = crossing.l1a_phases or ([0] if crossing.commands & L1A else [])
+        with_l1a = bool(phases) and phases[0] <= MARK_PHASE
+        self.decisions.append((crossing, pending, with_l1a))
+        if with_l1a:
+            self.marks[crossing.start] = pending
+        else:
+            self._count(cycle, "MISSED")
+        state.pending = None
+        if state.last_fired and state.running:
+            state.running = state.last_fired = False
+            state.done = True
+            state.step = state.pulse = 0
+            self.done_cycles.append(cycle)
 
     # outcomes from the readout model
 

@@ -1,4 +1,4 @@
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 CYCLES_PER_XING = 8
 XING_MASK = 0xFFFF
@@ -17,6 +17,8 @@ class Crossing:
     commands: int
     # L1As of misplaced strobes in a crossing that already has one, each an event of its own
     extra_l1as: int = 0
+    # phase of the strobe of every L1A executed in the crossing
+    l1a_phases: list = field(default_factory=list)
 
 
 class Timing:
@@ -40,6 +42,12 @@ class Timing:
         self.out_of_sync = True
 
     def _begin(self, cycle, commands, orbit_length):
+        crossing = self._new(cycle, commands, orbit_length)
+        if commands & L1A:
+            crossing.l1a_phases.append(0)
+        return crossing
+
+    def _new(self, cycle, commands, orbit_length):
         if self.crossing is None:
             self.crossing = Crossing(cycle, 0, 0, 0, commands)
             if commands & BC0:
@@ -85,5 +93,7 @@ class Timing:
             self._raise(cycle, STROBE_PHASE)
             if commands & self.crossing.commands & L1A:
                 self.crossing.extra_l1as += 1
+            if commands & L1A:
+                self.crossing.l1a_phases.append(phase)
             self.crossing.commands |= commands
         return None

@@ -26,12 +26,19 @@ class Trace:
         self.crossings = crossings
         self.orbit = orbit
         self.commands = {}
+        self.phases = {}
+        self.cuts = {}
         self.writes = []
         self.cycle = 1
         self.write("ORBIT_LEN", VALUE=orbit)
 
     def cycle_of(self, index):
-        return FIRST + XING * index
+        return FIRST + XING * index - sum(XING - length for cut, length in self.cuts.items() if cut < index)
+
+    def cut(self, index, length):
+        """Crossing `index` cut short after `length` cycles by a resync that begins the next one."""
+        self.cuts[index] = length
+        self.add(index + 1, RESYNC)
 
     def write(self, name, index=0, at=None, **fields):
         cycle = self.cycle if at is None else at
@@ -53,8 +60,9 @@ class Trace:
         crossings = []
         for index in range(self.crossings):
             command = self.commands.get(index, 0) | (BC0 if index % self.orbit == 0 else 0)
+            phases = self.phases.get(index, [0] if command & L1A else [])
             crossings.append(Crossing(self.cycle_of(index), index & 0xFFFF, index % self.orbit,
-                                      index // self.orbit, command))
+                                      index // self.orbit, command | (L1A if phases else 0), l1a_phases=phases))
         bc0 = [c.start for c in crossings if c.commands & BC0]
         self.registers = RegisterTimeline(self.writes, bc0, [])
         return CalibrationModel(crossings, self.registers).run()
@@ -161,13 +169,22 @@ async def start_and_stop(dut):
     trace.add(70, ECR)
     assert fired(trace.run()) == []
 
-    # a stop while pending: the crossing is still decided and marks its L1A, nothing more fires
+    # a stop while pending: the crossing is still decided and marks its L1A, nothing more fires, and
+    # the step and pulse stay as they are
     trace = started(cal, crossings=400)
     trace.write("CMD", CAL_STOP=1, at=trace.cycle_of(140))
     model = trace.run()
     assert fired(model) == [(133, 0, 0)] and len(model.marks) == 1
-    status = model.status(trace.cycle_of(300))
-    assert (status["ARMED"], status["RUNNING"], status["DONE"], status["PENDING"]) == (0, 0, 0, 0)
+    assert model.status(trace.cycle_of(300)) == dict(ARMED=0, RUNNING=0, DONE=0, PENDING=0, STEP=0, PULSE=1,
+                                                     PASS=0)
+
+    # a stop that acts in the crossing that would end a single sequence ends it without DONE
+    single = CalSetup([Step(7, 1, 1)], fire_bunch=5, delay=20)
+    trace = started(single, crossings=400)
+    trace.write("CMD", CAL_STOP=1, at=trace.cycle_of(153) + 2)
+    model = trace.run()
+    assert len(model.marks) == 1 and not model.done_cycles
+    assert model.status(trace.cycle_of(300))["DONE"] == 0 and not model.irq_done(trace.cycle_of(300))
 
     # start and stop in one write act as a stop
     trace = started(cal, crossings=400)
@@ -226,3 +243,28 @@ async def front_end_pulse(dut):
                 assert added == [[round(pulse.amplitude * w) for w in SHAPE]] * len(samples)
             else:
                 assert samples == quiet, (ordinal, link)
+
+
+@cocotb.test()
+async def strobe_phases_and_cuts(dut):
+    """Only an L1A of a strobe at phase 0 or 1 marks, a cut calibration crossing is still decided, and a
+    cut crossing of bunch count 0 delays the schedule by an orbit."""
+    cal = CalSetup([Step(7, 2, 1)], fire_bunch=5, delay=20)
+    for phases, marked in (([1], True), ([2], False), ([3, 5], False), ([0, 2], True)):
+        trace = started(cal, crossings=300, l1as=False)
+        trace.phases[153] = phases
+        model = trace.run()
+        assert (len(model.marks) == 1) == marked, phases
+        assert model.counters(trace.cycle_of(300))["MISSED"] == 2 - int(marked)
+
+    # the calibration crossing 153 cut after two cycles, its L1A at phase 0
+    trace = started(cal, crossings=300)
+    trace.cut(153, 2)
+    model = trace.run()
+    assert fired(model) == [(133, 0, 0), (197, 0, 1)] and len(model.marks) == 2
+
+    # the bunch 0 of crossing 192 cut after three cycles: the next firing orbit begins at crossing 256
+    trace = started(cal, crossings=400)
+    trace.cut(192, 3)
+    model = trace.run()
+    assert fired(model) == [(133, 0, 0), (261, 0, 1)]
