@@ -13,6 +13,10 @@ module gt_bxa_hist
     input  logic         [  ORBIT_LEN_W-1:0] orbit_len,
     input  logic         [HIST_ORBITS_W-1:0] orbits,
     input  logic         [      BUNCH_W-1:0] window_start,
+    // captures counted as not occupied, the settings of the capture cycle
+    input  logic                             mask_enable,
+    input  logic         [      BUNCH_W-1:0] mask_start,
+    input  logic         [      BUNCH_W-1:0] mask_length,
     input  logic                             csr_bxa_hist_start,
     // run start, and updated positions for the gap detectors
     output logic                             hist_gap_start,
@@ -34,6 +38,9 @@ module gt_bxa_hist
     logic [NUM_LINKS-1:0]   occupied;
     logic [BUNCH_W-1:0]     start;
     logic [ORBIT_LEN_W-1:0] length;
+    logic                   mask_enable;
+    logic [BUNCH_W-1:0]     mask_start;
+    logic [BUNCH_W-1:0]     mask_length;
   } tag_t;
 
   // run control
@@ -45,6 +52,9 @@ module gt_bxa_hist
   // quotient bit per stage
   logic                                              capture_s1_q;
   logic         [   NUM_LINKS-1:0]                   occupied_s1_q;
+  logic                                              mask_enable_s1_q;
+  logic         [     BUNCH_W-1:0]                   mask_start_s1_q;
+  logic         [     BUNCH_W-1:0]                   mask_length_s1_q;
   logic         [     QuotientW:0]                   reduce_valid_q;
   tag_t         [     QuotientW:0]                   reduce_q;
   logic                                              valid_s9_q;
@@ -54,6 +64,7 @@ module gt_bxa_hist
   logic                                              window_end_s9_q;
   logic         [   HistPassW-1:0]                   orbit_s9_q;
   logic         [   NUM_LINKS-1:0]                   occupied_s9_q;
+  logic                                              masked_s9_q;
   logic                                              update_s10_q;
   logic                                              first_s10_q;
   logic                                              last_s10_q;
@@ -76,6 +87,9 @@ module gt_bxa_hist
   logic         [       BUNCH_W:0]                   index_diff;
   logic         [     BUNCH_W-1:0]                   index_wrapped;
   logic         [     BUNCH_W-1:0]                   index_s8;
+  logic         [       BUNCH_W:0]                   mask_diff;
+  logic         [     BUNCH_W-1:0]                   mask_wrapped;
+  logic         [     BUNCH_W-1:0]                   mask_index_s8;
   logic         [   HistPassW-1:0]                   pass_s9;
   logic         [   HistPassW-1:0]                   run_orbits;
   logic                                              pass_early;
@@ -133,7 +147,10 @@ module gt_bxa_hist
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      occupied_s1_q <= occupied;
+      occupied_s1_q    <= occupied;
+      mask_enable_s1_q <= mask_enable;
+      mask_start_s1_q  <= mask_start;
+      mask_length_s1_q <= mask_length;
     end
   end
 
@@ -155,12 +172,18 @@ module gt_bxa_hist
       reduce_q[QuotientW].occupied <= occupied_s1_q;
       reduce_q[QuotientW].start    <= window_start;
       reduce_q[QuotientW].length   <= orbit_len;
+      reduce_q[QuotientW].mask_enable <= mask_enable_s1_q;
+      reduce_q[QuotientW].mask_start <= mask_start_s1_q;
+      reduce_q[QuotientW].mask_length <= mask_length_s1_q;
     end
     for (int stage = 0; stage < QuotientW; stage++) begin
       if (reduce_valid_q[stage+1]) begin
         reduce_q[stage] <= reduce_q[stage+1];
         reduce_q[stage].start <= reduce_step(
             reduce_q[stage+1].start, reduce_q[stage+1].length, stage
+        );
+        reduce_q[stage].mask_start <= reduce_step(
+            reduce_q[stage+1].mask_start, reduce_q[stage+1].length, stage
         );
       end
     end
@@ -172,6 +195,11 @@ module gt_bxa_hist
   assign index_diff    = {1'b0, tag_s8.bunch} - {1'b0, tag_s8.start};
   assign index_wrapped = BUNCH_W'(index_diff + tag_s8.length);
   assign index_s8      = index_diff[BUNCH_W] ? index_wrapped : index_diff[BUNCH_W-1:0];
+
+  // histogram mask position, the same arithmetic as the window index
+  assign mask_diff     = {1'b0, tag_s8.bunch} - {1'b0, tag_s8.mask_start};
+  assign mask_wrapped  = BUNCH_W'(mask_diff + tag_s8.length);
+  assign mask_index_s8 = mask_diff[BUNCH_W] ? mask_wrapped : mask_diff[BUNCH_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,6 +217,7 @@ module gt_bxa_hist
       window_end_s9_q <= ORBIT_LEN_W'(index_s8) == window_s8 - 1'b1;
       orbit_s9_q      <= tag_s8.orbit;
       occupied_s9_q   <= tag_s8.occupied;
+      masked_s9_q     <= tag_s8.mask_enable && mask_index_s8 < tag_s8.mask_length;
     end
   end
 
@@ -220,7 +249,7 @@ module gt_bxa_hist
       first_s10_q    <= pass_first;
       last_s10_q     <= pass_last;
       index_s10_q    <= index_s9_q;
-      occupied_s10_q <= occupied_s9_q;
+      occupied_s10_q <= masked_s9_q ? '0 : occupied_s9_q;
     end
   end
 

@@ -1,15 +1,25 @@
 module gt_bxa_hist_chk
+  import gt_pkg::*;
   import gt_bxa_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 ram_read,
-    input logic                 ram_write,
-    input logic                 capture,
-    input logic                 active_q,
-    input logic                 valid_s9_q,
-    input logic [HistPassW-1:0] pass_s9,
-    input logic [HistPassW-1:0] run_orbits
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ram_read,
+    input logic                   ram_write,
+    input logic                   capture,
+    input logic                   active_q,
+    input logic                   valid_s9_q,
+    input logic [  HistPassW-1:0] pass_s9,
+    input logic [  HistPassW-1:0] run_orbits,
+    input logic                   capture_s1_q,
+    input logic [    BUNCH_W-1:0] timing_bunch,
+    input logic [ORBIT_LEN_W-1:0] orbit_len,
+    input logic                   mask_enable,
+    input logic [    BUNCH_W-1:0] mask_start,
+    input logic [    BUNCH_W-1:0] mask_length,
+    input logic                   masked_s9_q,
+    input logic                   update_s10_q,
+    input logic [  NUM_LINKS-1:0] occupied_s10_q
 );
 
   default clocking cb @(posedge clk);
@@ -46,16 +56,61 @@ module gt_bxa_hist_chk
   assert property (ram_write |-> capture_history_q[11])
   else $error("histogram write away from its slot");
 
+  // The histogram mask is recomputed here with a modulo from the settings of the capture
+  // cycle. Captures are at least 8 cycles apart, so one register holds the capture that
+  // reaches s9 eight cycles after its tag. A bunch count at or above a just lowered orbit
+  // length is left out, as the window index leaves it unreduced too.
+  logic               mask_enable_q;
+  logic [BUNCH_W-1:0] mask_start_q;
+  logic [BUNCH_W-1:0] mask_length_q;
+  logic               mask_expected_q;
+  logic               mask_checked_q;
+  logic               masked_s10_q;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      mask_enable_q <= mask_enable;
+      mask_start_q  <= mask_start;
+      mask_length_q <= mask_length;
+    end
+    if (capture_s1_q) begin
+      mask_checked_q <= ORBIT_LEN_W'(timing_bunch) < orbit_len;
+      mask_expected_q <= mask_enable_q
+          && ((32'(timing_bunch) + 32'(orbit_len) - 32'(mask_start_q) % 32'(orbit_len))
+              % 32'(orbit_len)) < 32'(mask_length_q);
+    end
+    if (valid_s9_q) begin
+      masked_s10_q <= masked_s9_q;
+    end
+  end
+
+  mask_position_a :
+  assert property (valid_s9_q && mask_checked_q |-> masked_s9_q == mask_expected_q)
+  else $error("histogram mask differs from (bunch - START) mod N < LENGTH");
+
+  masked_not_occupied_a :
+  assert property (update_s10_q && masked_s10_q |-> occupied_s10_q == '0)
+  else $error("masked capture counted as occupied");
+
 endmodule
 
 bind gt_bxa_hist gt_bxa_hist_chk u_gt_bxa_hist_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ram_read  (ram_read),
-    .ram_write (update_s12_q),
-    .capture   (capture),
-    .active_q  (active_q),
-    .valid_s9_q(valid_s9_q),
-    .pass_s9   (pass_s9),
-    .run_orbits(run_orbits)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ram_read      (ram_read),
+    .ram_write     (update_s12_q),
+    .capture       (capture),
+    .active_q      (active_q),
+    .valid_s9_q    (valid_s9_q),
+    .pass_s9       (pass_s9),
+    .run_orbits    (run_orbits),
+    .capture_s1_q  (capture_s1_q),
+    .timing_bunch  (timing_bunch),
+    .orbit_len     (orbit_len),
+    .mask_enable   (mask_enable),
+    .mask_start    (mask_start),
+    .mask_length   (mask_length),
+    .masked_s9_q   (masked_s9_q),
+    .update_s10_q  (update_s10_q),
+    .occupied_s10_q(occupied_s10_q)
 );

@@ -56,7 +56,8 @@ class Bench:
         self.cycle_index = 0
         self.log = []
         self.cfg = dict(orbit_len=64, capture_phase=2, bx_offset=0, auto_align=0, orbits=1,
-                        window_start=0, gap_len=8, near_empty=0, occupancy_level=16)
+                        window_start=0, gap_len=8, near_empty=0, occupancy_level=16,
+                        mask_enable=0, mask_start=0, mask_length=0)
         self.delays = [0] * LINKS
         self.records = [UNLOCKED] * LINKS
         self.last_capture = None

@@ -15,6 +15,9 @@ module gt_bxa_tb
     input  logic [                                  7:0] gap_len,
     input  logic [                     HIST_COUNT_W-1:0] near_empty,
     input  logic [                          STRIP_W-1:0] occupancy_level,
+    input  logic                                         mask_enable,
+    input  logic [                          BUNCH_W-1:0] mask_start,
+    input  logic [                          BUNCH_W-1:0] mask_length,
     input  logic                                         hist_start,
     input  logic [                        NUM_LINKS-1:0] rec_unlocked,
     input  logic [                        NUM_LINKS-1:0] rec_error,
@@ -66,6 +69,9 @@ module gt_bxa_tb
     bxa_cfg.hist_gap_len         = gap_len;
     bxa_cfg.hist_near_empty      = near_empty;
     bxa_cfg.hist_occupancy_level = occupancy_level;
+    bxa_cfg.hist_mask_enable     = mask_enable;
+    bxa_cfg.hist_mask_start      = mask_start;
+    bxa_cfg.hist_mask_length     = mask_length;
     for (int link = 0; link < NUM_LINKS; link++) begin
       records[link].unlocked = rec_unlocked[link];
       records[link].error    = rec_error[link];

@@ -11,6 +11,12 @@ def occupied(record, level):
     return not (unlocked or error) and any(strip > level for strip in strips)
 
 
+def masked(entry, length):
+    """HIST_MASK as active in the capture's cycle."""
+    cfg = entry["cfg"]
+    return bool(cfg["mask_enable"]) and (entry["bunch"] - cfg["mask_start"]) % length < cfg["mask_length"]
+
+
 def histogram_model(bench, command_cycle):
     """Phases by the specification, with a pass beginning at window index 0."""
     start = next(e for e in bench.log
@@ -33,6 +39,8 @@ def histogram_model(bench, command_cycle):
         if run_pass < 0 or index >= width:
             continue
         occupancy = [occupied(r, cfg["occupancy_level"]) for r in entry["records"]]
+        if masked(entry, length):
+            occupancy = [False] * LINKS
         if run_pass == 0:
             counts[index] = [int(o) for o in occupancy]
         else:
@@ -51,7 +59,9 @@ def histogram_model(bench, command_cycle):
 
 
 async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_length, late,
-                        gap_len=4, near_empty=0, auto_align=1, no_gap=()):
+                        gap_len=4, near_empty=0, auto_align=1, no_gap=(), pulses=(), mask=None):
+    """pulses: record bunches occupied on every link even inside the gap. mask: HIST_MASK
+    (enable, start, length) in the capture cycles, with random values in every other cycle."""
     rng = bench.rng
     bench.cfg.update(orbit_len=orbit_len, window_start=window_start, orbits=orbits, gap_len=gap_len,
                      near_empty=near_empty, auto_align=auto_align)
@@ -67,10 +77,17 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
         if phase in (None, 0):
             strobe, cmd = bench.placed_strobe()
         phase = bench.next_phase(strobe, cmd)
+        if mask is not None:
+            if phase == bench.cfg["capture_phase"]:
+                settings = mask
+            else:
+                settings = (rng.randrange(2), rng.randrange(4096), rng.randrange(4096))
+            bench.cfg.update(zip(("mask_enable", "mask_start", "mask_length"), settings))
         if phase == complete:
             for link in range(LINKS):
                 bunch = (bench.timing.bunch - late[link]) % length
                 in_gap = (bunch - gap_start) % length < gap_length and link not in no_gap
+                in_gap = in_gap and bunch not in pulses
                 record = (0, 0, bunch, QUIET if in_gap else OCCUPIED)
                 if rng.random() < 0.01:
                     record = (0, 1, 0, (0,) * STRIPS)
@@ -174,3 +191,28 @@ async def reset_in_run(dut):
     late = [link % 6 for link in range(LINKS)]
     found, delays, _ = await histogram_run(bench, 64, 5, 2, 40, 8, late)
     assert all(f is not None for f in found) and max(delays) == 5
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def mask_hides_test_pulses(dut):
+    """A test pulse in the gap moves the phases, and HIST_MASK over the skewed pulse restores
+    them. A mask start past the orbit length wraps across BC0 and widens the gap."""
+    late = [link % 4 for link in range(LINKS)]
+
+    bench = Bench(dut, 12)
+    await bench.reset()
+    found, _, _ = await histogram_run(bench, 100, 80, 3, 85, 15, late, pulses=(90,),
+                                      mask=(0, 90, 4))
+    assert found == [10 + skew for skew in late], "mask enable clear still masked"
+
+    bench = Bench(dut, 13)
+    await bench.reset(start_clock=False)
+    found, _, _ = await histogram_run(bench, 100, 80, 3, 85, 15, late, pulses=(90,),
+                                      mask=(1, 90, 4))
+    assert found == [20 + skew for skew in late], "masked pulse still split the gap"
+
+    bench = Bench(dut, 14)
+    await bench.reset(start_clock=False)
+    found, _, _ = await histogram_run(bench, 100, 80, 2, 85, 15, late, auto_align=0,
+                                      mask=(1, 195, 10))
+    assert found == [25] * LINKS, "mask across BC0"
