@@ -31,6 +31,9 @@ module gt_csr
     output gt_clu_cfg_t                                        csr_clu_cfg,
     output gt_srp_cfg_t                                        csr_srp_cfg,
     output gt_readout_cfg_t                                    csr_readout_cfg,
+    output gt_cal_cfg_t                                        csr_cal_cfg,
+    output logic                                               csr_cal_start,
+    output logic                                               csr_cal_stop,
     output gt_inject_t                                         csr_inject,
     input  logic                                               inject_csr_done,
     // status and counter events
@@ -50,6 +53,8 @@ module gt_csr
     input  gt_rl_events_t    [     NUM_LINKS-1:0]              rin_csr_events,
     input  logic                                               evb_csr_reject,
     input  logic             [     BLOCK_PTR_W:0]              evb_csr_occupancy,
+    input  gt_cal_status_t                                     cal_csr_status,
+    input  gt_cal_events_t                                     cal_csr_events,
     // output stream tap for the spy buffer
     input  logic             [        BEAT_W-1:0]              axis_csr_tdata,
     input  logic                                               axis_csr_tlast,
@@ -100,6 +105,7 @@ module gt_csr
   logic          [       NUM_LINKS-1:0]             lrx_lock_lost;
   logic          [       NUM_LINKS-1:0]             rin_readout_error;
   logic          [     ORBIT_LEN_W-1:0]             orbit_len;
+  logic          [    CAL_COUNTERS-1:0]             cal_counted;
   logic                                             inputs_unused;
 
   // APB port
@@ -147,6 +153,8 @@ module gt_csr
       .ctrl_counter_clear     (ctrl_counter_clear),
       .ctrl_hist_start        (csr_bxa_hist_start),
       .ctrl_spy_arm           (ctrl_spy_arm),
+      .ctrl_cal_start         (csr_cal_start),
+      .ctrl_cal_stop          (csr_cal_stop),
       .ctrl_filter_min        (ctrl_filter_min),
       .ctrl_filter_max        (ctrl_filter_max),
       .ctrl_inject            (ctrl_inject),
@@ -187,6 +195,8 @@ module gt_csr
       .l1b_csr_run_merge    (l1b_csr_events.run_merge),
       .l1b_csr_next_event   (l1b_csr_next_event),
       .rin_csr_readout_error(rin_readout_error),
+      .cal_csr_status       (cal_csr_status),
+      .cal_csr_done         (cal_csr_events.done),
       .scrub_status_parity  (scrub_shadow_repair),
       .spy_status_done      (spy_status_done),
       .ctrl_irq_mask        (ctrl_plain[PLAIN_IRQ_MASK][IRQ_MASK_ENABLE_LSB+:IRQ_MASK_ENABLE_W]),
@@ -229,6 +239,14 @@ module gt_csr
   );
 
   // error counters
+  assign cal_counted = {
+    cal_csr_events.skipped,
+    cal_csr_events.missed,
+    cal_csr_events.refused,
+    cal_csr_events.read_out,
+    cal_csr_events.fired
+  };
+
   gt_csr_counters u_counters (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -241,6 +259,7 @@ module gt_csr
       .l1b_csr_events      (l1b_csr_events),
       .evb_csr_reject      (evb_csr_reject),
       .evb_csr_occupancy   (evb_csr_occupancy),
+      .cal_csr_counted     (cal_counted),
       .apb_counters_addr   (apb_regs_addr),
       .counters_apb_read   (counters_apb_read)
   );
@@ -317,6 +336,11 @@ module gt_csr
         ctrl_plain[PLAIN_HIST_GAP][HIST_GAP_NEAR_EMPTY_LSB+:HIST_GAP_NEAR_EMPTY_W];
     csr_bxa_cfg.hist_occupancy_level =
         ctrl_plain[PLAIN_HIST_GAP][HIST_GAP_OCC_LEVEL_LSB+:HIST_GAP_OCC_LEVEL_W];
+    csr_bxa_cfg.hist_mask_enable = shadow_config[HIST_MASK_SHADOW][HIST_MASK_ENABLE_LSB];
+    csr_bxa_cfg.hist_mask_start =
+        shadow_config[HIST_MASK_SHADOW][HIST_MASK_START_LSB+:HIST_MASK_START_W];
+    csr_bxa_cfg.hist_mask_length =
+        shadow_config[HIST_MASK_SHADOW][HIST_MASK_LENGTH_LSB+:HIST_MASK_LENGTH_W];
   end
 
   // primitive generator
@@ -399,6 +423,27 @@ module gt_csr
         shadow_config[TIME_PED_SHADOW][TIME_PED_PEDESTAL_LSB+:TIME_PED_PEDESTAL_W];
     csr_readout_cfg.time_cfg.amp_min =
         shadow_config[TIME_AMP_SHADOW][TIME_AMP_MIN_LSB+:TIME_AMP_MIN_W];
+    csr_readout_cfg.cal_zs_mode =
+        shadow_config[CAL_CFG_SHADOW][CAL_CFG_ZS_MODE_LSB+:CAL_CFG_ZS_MODE_W];
+  end
+
+  // calibration sequencer, values as stored
+  always_comb begin
+    csr_cal_cfg.steps = shadow_config[CAL_CFG_SHADOW][CAL_CFG_STEPS_LSB+:CAL_CFG_STEPS_W];
+    csr_cal_cfg.loop_enable = shadow_config[CAL_CFG_SHADOW][CAL_CFG_LOOP_LSB];
+    csr_cal_cfg.zs_mode = shadow_config[CAL_CFG_SHADOW][CAL_CFG_ZS_MODE_LSB+:CAL_CFG_ZS_MODE_W];
+    csr_cal_cfg.period = shadow_config[CAL_CFG_SHADOW][CAL_CFG_PERIOD_LSB+:CAL_CFG_PERIOD_W];
+    csr_cal_cfg.fire_bunch =
+        shadow_config[CAL_FIRE_SHADOW][CAL_FIRE_FIRE_BUNCH_LSB+:CAL_FIRE_FIRE_BUNCH_W];
+    csr_cal_cfg.delay = shadow_config[CAL_FIRE_SHADOW][CAL_FIRE_DELAY_LSB+:CAL_FIRE_DELAY_W];
+    for (int step = 0; step < CAL_STEPS; step++) begin
+      csr_cal_cfg.step[step].amplitude = shadow_config[CAL_STEP_SHADOW+step*CAL_STEP_SHADOW_STEP][
+          CAL_STEP_AMPLITUDE_LSB+:CAL_STEP_AMPLITUDE_W];
+      csr_cal_cfg.step[step].count = shadow_config[CAL_STEP_SHADOW+step*CAL_STEP_SHADOW_STEP][
+          CAL_STEP_COUNT_LSB+:CAL_STEP_COUNT_W];
+      csr_cal_cfg.step[step].tower_mask = shadow_config[CAL_MASK_SHADOW+step*
+          CAL_MASK_SHADOW_STEP][CAL_MASK_MASK_LSB+:CAL_MASK_MASK_W];
+    end
   end
 
   // error injection for the units

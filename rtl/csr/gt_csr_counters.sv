@@ -15,6 +15,7 @@ module gt_csr_counters
     input  gt_l1b_events_t                      l1b_csr_events,
     input  logic                                evb_csr_reject,
     input  logic           [     BLOCK_PTR_W:0] evb_csr_occupancy,
+    input  logic           [  CAL_COUNTERS-1:0] cal_csr_counted,
     // register reads
     input  logic           [        ADDR_W-1:0] apb_counters_addr,
     output gt_csr_read_t                        counters_apb_read
@@ -28,7 +29,9 @@ module gt_csr_counters
   localparam int unsigned SingleWords = 8;
   localparam int unsigned Single = TlWords + RlWords + NUM_HALO_PORTS;
   localparam int unsigned Listed = Single + SingleWords;
-  localparam int unsigned NumWords = Listed + NUM_LINKS;
+  localparam int unsigned Calibration = Listed + NUM_LINKS;
+  localparam int unsigned CalWords = 3;
+  localparam int unsigned NumWords = Calibration + CalWords;
 
   logic           [     NUM_LINKS-1:0]                           bad_frame_q;
   logic           [     NUM_LINKS-1:0]                           lock_lost_q;
@@ -39,6 +42,7 @@ module gt_csr_counters
   logic                                                          reject_q;
   logic           [    OccupancyW-1:0]                           occupancy_q;
   logic           [    OccupancyW-1:0]                           high_water_q;
+  logic           [  CAL_COUNTERS-1:0]                           cal_event_q;
 
   logic           [     NUM_LINKS-1:0][COUNT_W-1:0]              bad_frames_q;
   logic           [     NUM_LINKS-1:0][COUNT_W-1:0]              lock_losses_q;
@@ -48,6 +52,7 @@ module gt_csr_counters
   logic           [NUM_HALO_PORTS-1:0][COUNT_W-1:0]              halo_count_q;
   logic           [               6:0][COUNT_W-1:0]              single_count_q;
   logic           [               6:0]                           single_event;
+  logic           [  CAL_COUNTERS-1:0][COUNT_W-1:0]              cal_count_q;
 
   logic           [      NumWords-1:0][ ADDR_W-1:0]              word_addr;
   logic           [      NumWords-1:0][ DATA_W-1:0]              word_data;
@@ -64,6 +69,7 @@ module gt_csr_counters
       l1b_events_q   <= '0;
       reject_q       <= 1'b0;
       occupancy_q    <= '0;
+      cal_event_q    <= '0;
     end else begin
       bad_frame_q    <= lrx_csr_bad_frame;
       lock_lost_q    <= lrx_csr_lock_lost;
@@ -73,6 +79,7 @@ module gt_csr_counters
       l1b_events_q   <= l1b_csr_events;
       reject_q       <= evb_csr_reject;
       occupancy_q    <= evb_csr_occupancy;
+      cal_event_q    <= cal_csr_counted;
     end
   end
 
@@ -270,6 +277,34 @@ module gt_csr_counters
     word_data[Single+6][OCCUPANCY_HIGH_WATER_LSB+:OCCUPANCY_HIGH_WATER_W] = high_water_q;
     word_data[Single+7] = '0;
     word_data[Single+7][RUN_MERGES_COUNT_LSB+:RUN_MERGES_COUNT_W] = single_count_q[6];
+  end
+
+  // calibration sequencer
+  for (genvar kind = 0; kind < CAL_COUNTERS; kind++) begin : g_cal
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cal_count_q[kind] <= '0;
+      end else if (ctrl_counter_clear) begin
+        cal_count_q[kind] <= '0;
+      end else if (cal_event_q[kind] && cal_count_q[kind] != '1) begin
+        cal_count_q[kind] <= cal_count_q[kind] + 1'b1;
+      end
+    end
+  end
+
+  assign word_addr[Calibration]   = CAL_COUNT_A_ADDR;
+  assign word_addr[Calibration+1] = CAL_COUNT_B_ADDR;
+  assign word_addr[Calibration+2] = CAL_COUNT_C_ADDR;
+
+  always_comb begin
+    word_data[Calibration] = '0;
+    word_data[Calibration][CAL_COUNT_A_FIRED_LSB+:CAL_COUNT_A_FIRED_W] = cal_count_q[0];
+    word_data[Calibration][CAL_COUNT_A_READ_OUT_LSB+:CAL_COUNT_A_READ_OUT_W] = cal_count_q[1];
+    word_data[Calibration+1] = '0;
+    word_data[Calibration+1][CAL_COUNT_B_REFUSED_LSB+:CAL_COUNT_B_REFUSED_W] = cal_count_q[2];
+    word_data[Calibration+1][CAL_COUNT_B_MISSED_LSB+:CAL_COUNT_B_MISSED_W] = cal_count_q[3];
+    word_data[Calibration+2] = '0;
+    word_data[Calibration+2][CAL_COUNT_C_SKIPPED_LSB+:CAL_COUNT_C_SKIPPED_W] = cal_count_q[4];
   end
 
   // read decode

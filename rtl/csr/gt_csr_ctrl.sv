@@ -15,6 +15,8 @@ module gt_csr_ctrl
     output logic                                      ctrl_counter_clear,
     output logic                                      ctrl_hist_start,
     output logic                                      ctrl_spy_arm,
+    output logic                                      ctrl_cal_start,
+    output logic                                      ctrl_cal_stop,
     // active readout energy window
     output logic          [   DATA_W-1:0]             ctrl_filter_min,
     output logic          [   DATA_W-1:0]             ctrl_filter_max,
@@ -74,6 +76,10 @@ module gt_csr_ctrl
   assign ctrl_hist_start = command[CMD_HIST_START_LSB];
   assign filter_latch = command[CMD_FILTER_LATCH_LSB];
   assign ctrl_spy_arm = command[CMD_SPY_ARM_LSB];
+
+  // a write with both calibration bits set is a stop
+  assign ctrl_cal_start = command[CMD_CAL_START_LSB] && !command[CMD_CAL_STOP_LSB];
+  assign ctrl_cal_stop = command[CMD_CAL_STOP_LSB];
 
   // readout energy window, copied from the staged pair by the latch command
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,6 +8,9 @@ package gt_csr_pkg;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned SHADOW_INDEX_W = $clog2(SHADOW_WORDS);
 
+  // calibration counters in address order: fired, read out, refused, missed, skipped
+  localparam int unsigned CAL_COUNTERS = 5;
+
   // plain read-write registers held in gt_csr_ctrl
   localparam int unsigned NUM_PLAIN = 18;
 

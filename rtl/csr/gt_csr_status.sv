@@ -25,6 +25,8 @@ module gt_csr_status
     input  logic                                    l1b_csr_run_merge,
     input  logic            [          EVENT_W-1:0] l1b_csr_next_event,
     input  logic            [        NUM_LINKS-1:0] rin_csr_readout_error,
+    input  gt_cal_status_t                          cal_csr_status,
+    input  logic                                    cal_csr_done,
     // events raised inside the register block
     input  logic                                    scrub_status_parity,
     input  logic                                    spy_status_done,
@@ -33,9 +35,9 @@ module gt_csr_status
     output logic                                    irq_o
 );
 
-  localparam int unsigned IrqW = IRQ_STATUS_RUN_MERGE_LSB + 1;
+  localparam int unsigned IrqW = IRQ_STATUS_CAL_DONE_LSB + 1;
   localparam int unsigned PhasesPerWord = DATA_W / HIST_INDEX_W;
-  localparam int unsigned PhaseWord = 13;
+  localparam int unsigned PhaseWord = 14;
   localparam int unsigned NumReadWords = PhaseWord + HIST_PHASE_COUNT;
 
   function automatic logic [DATA_W-1:0] w1c_clear(gt_csr_write_t write, logic [ADDR_W-1:0] addr);
@@ -51,6 +53,7 @@ module gt_csr_status
   logic                                  readout_error_q;
   logic                                  lost_q;
   logic                                  run_merge_q;
+  logic                                  cal_done_q;
   logic [          IrqW-1:0]             irq_event;
   logic [          IrqW-1:0]             irq_status_q;
   logic [               3:0]             oos_cause_q;
@@ -84,6 +87,7 @@ module gt_csr_status
       readout_error_q   <= 1'b0;
       lost_q            <= 1'b0;
       run_merge_q       <= 1'b0;
+      cal_done_q        <= 1'b0;
     end else begin
       hist_done_q <= bxa_csr_hist_status.done;
       lock_lost_event_q <= lrx_csr_lock_lost;
@@ -93,6 +97,7 @@ module gt_csr_status
       readout_error_q <= |rin_csr_readout_error;
       lost_q <= l1b_csr_lost;
       run_merge_q <= l1b_csr_run_merge;
+      cal_done_q <= cal_csr_done;
     end
   end
 
@@ -109,6 +114,7 @@ module gt_csr_status
     irq_event[IRQ_STATUS_HALO_MISSING_LSB] = |halo_event_q;
     irq_event[IRQ_STATUS_READOUT_ERROR_LSB] = readout_error_q;
     irq_event[IRQ_STATUS_RUN_MERGE_LSB] = run_merge_q;
+    irq_event[IRQ_STATUS_CAL_DONE_LSB] = cal_done_q;
   end
 
   // Sticky status bits. An event in the same cycle as a write of 1 to its
@@ -189,6 +195,15 @@ module gt_csr_status
     word_addr[12] = HALO_MISSING_ADDR;
     word_data[12][HALO_MISSING_VALUE_LSB+:HALO_MISSING_VALUE_W] = halo_missing_q;
     word_read_only[12] = 1'b0;
+
+    word_addr[13] = CAL_STATUS_ADDR;
+    word_data[13][CAL_STATUS_ARMED_LSB] = cal_csr_status.armed;
+    word_data[13][CAL_STATUS_RUNNING_LSB] = cal_csr_status.running;
+    word_data[13][CAL_STATUS_DONE_LSB] = cal_csr_status.done;
+    word_data[13][CAL_STATUS_PENDING_LSB] = cal_csr_status.pending;
+    word_data[13][CAL_STATUS_STEP_LSB+:CAL_STATUS_STEP_W] = cal_csr_status.step;
+    word_data[13][CAL_STATUS_PULSE_LSB+:CAL_STATUS_PULSE_W] = cal_csr_status.pulse;
+    word_data[13][CAL_STATUS_PASS_LSB+:CAL_STATUS_PASS_W] = cal_csr_status.passes;
 
     for (int word = 0; word < HIST_PHASE_COUNT; word++) begin
       word_addr[PhaseWord+word] = HIST_PHASE_ADDR + ADDR_W'(word * HIST_PHASE_STRIDE);

@@ -2,27 +2,31 @@ module gt_csr_chk
   import gt_regs_pkg::*;
   import gt_csr_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  psel,
-    input logic                                  penable,
-    input logic                                  pwrite,
-    input logic [        ADDR_W-1:0]             paddr,
-    input logic [        DATA_W-1:0]             prdata,
-    input logic                                  pready,
-    input logic                                  pslverr,
-    input logic                                  irq_o,
-    input logic                                  write_valid,
-    input logic                                  apply,
-    input logic [  SHADOW_WORDS-1:0]             inject_hit,
-    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] staging,
-    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] applied,
-    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] active,
-    input logic [  SHADOW_WORDS-1:0]             active_parity,
-    input logic [  SHADOW_WORDS-1:0][DATA_W-1:0] config_word,
-    input logic                                  repair,
-    input logic [SHADOW_INDEX_W-1:0]             repair_index,
-    input logic [SHADOW_INDEX_W-1:0]             scrub_index
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic [           ADDR_W-1:0]             paddr,
+    input logic [           DATA_W-1:0]             prdata,
+    input logic                                     pready,
+    input logic                                     pslverr,
+    input logic                                     irq_o,
+    input logic                                     write_valid,
+    input logic                                     apply,
+    input logic [     SHADOW_WORDS-1:0]             inject_hit,
+    input logic [     SHADOW_WORDS-1:0][DATA_W-1:0] staging,
+    input logic [     SHADOW_WORDS-1:0][DATA_W-1:0] applied,
+    input logic [     SHADOW_WORDS-1:0][DATA_W-1:0] active,
+    input logic [     SHADOW_WORDS-1:0]             active_parity,
+    input logic [     SHADOW_WORDS-1:0][DATA_W-1:0] config_word,
+    input logic                                     repair,
+    input logic [   SHADOW_INDEX_W-1:0]             repair_index,
+    input logic [   SHADOW_INDEX_W-1:0]             scrub_index,
+    input logic                                     cal_start,
+    input logic                                     cal_stop,
+    input logic                                     cal_done,
+    input logic [IRQ_MASK_ENABLE_W-1:0]             irq_status
 );
 
   logic                      spy_window;
@@ -122,6 +126,20 @@ module gt_csr_chk
     else $error("word %0d left the unit unapplied with bad parity", word);
   end
 
+  // calibration commands and interrupt
+  cal_start_or_stop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cal_start && cal_stop))
+  else $error("calibration start and stop in one cycle");
+
+  cal_command_in_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_start || cal_stop |-> write_valid)
+  else $error("calibration command outside a register write");
+
+  cal_done_raises_irq_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_done |=> ##1 irq_status[
+      IRQ_STATUS_CAL_DONE_LSB])
+  else $error("calibration done did not set IRQ_STATUS.CAL_DONE");
+
   scrub_index_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_index < SHADOW_INDEX_W'(SHADOW_WORDS));
 
@@ -148,5 +166,9 @@ bind gt_csr gt_csr_chk u_gt_csr_chk (
     .config_word  (shadow_config),
     .repair       (scrub_shadow_repair),
     .repair_index (scrub_shadow_repair_index),
-    .scrub_index  (u_scrub.index_s0_q)
+    .scrub_index  (u_scrub.index_s0_q),
+    .cal_start    (csr_cal_start),
+    .cal_stop     (csr_cal_stop),
+    .cal_done     (cal_csr_events.done),
+    .irq_status   (u_status.irq_status_q)
 );

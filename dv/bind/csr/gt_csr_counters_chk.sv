@@ -32,7 +32,7 @@ module gt_csr_counters_chk
 
   // late-channel sums add the registered count and hold at the top value
   for (genvar index = 0; index < NUM_SUMS; index++) begin : g_sum
-    logic [COUNT_W:0] expected;
+    logic [  COUNT_W:0] expected;
     logic [COUNT_W-1:0] expected_q;
     assign expected = {1'b0, sum[index]} + (COUNT_W + 1)'(events[index].listed);
 
@@ -53,13 +53,21 @@ module gt_csr_counters_chk
 endmodule
 
 bind gt_csr_counters gt_csr_counters_chk #(
-    .NUM_COUNTERS(3 * NUM_LINKS + 8 * NUM_LINKS + NUM_HALO_PORTS + 7),
+    .NUM_COUNTERS(3 * NUM_LINKS + 8 * NUM_LINKS + NUM_HALO_PORTS + 7 + CAL_COUNTERS),
     .NUM_SUMS(NUM_LINKS)
 ) u_gt_csr_counters_chk (
     .clk(clk),
     .rst_n(rst_n),
     .clear(ctrl_counter_clear),
-    .count({bad_frames_q, lock_losses_q, mismatches_q, rl_count_q, halo_count_q, single_count_q}),
+    .count({
+      bad_frames_q,
+      lock_losses_q,
+      mismatches_q,
+      rl_count_q,
+      halo_count_q,
+      single_count_q,
+      cal_count_q
+    }),
     .sum(listed_count_q),
     .events(rl_events_q)
 );

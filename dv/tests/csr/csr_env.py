@@ -109,7 +109,9 @@ THROTTLE_LEVEL = [("slots", 4, 1), ("l1a_fifo", 7, 1), ("block_beats", 11, 1)]
 THROTTLE_CFG = layout([("warn", 22, 1), ("busy", 22, 1), ("hyst", 22, 1)])
 BXA_CFG = layout([("delay", 4, NUM_LINKS), ("hist_auto_align", 1, 1), ("hist_orbits", 8, 1),
                   ("hist_window_start", 12, 1), ("hist_gap_len", 8, 1),
-                  ("hist_near_empty", 8, 1), ("hist_occupancy_level", 14, 1)])
+                  ("hist_near_empty", 8, 1), ("hist_occupancy_level", 14, 1),
+                  ("hist_mask_enable", 1, 1), ("hist_mask_start", 12, 1),
+                  ("hist_mask_length", 12, 1)])
 TPG_CFG = layout([("strip_map", 8, 160), ("taps", 10, 6), ("five_tap", 1, 1), ("shift", 4, 1),
                   ("fg_ratio", 8, 1), ("fg_min_et", 16, 1), ("segment", 36, 16)])
 SEGMENT = layout([("start", 16, 1), ("base", 8, 1), ("slope", 12, 1)])
@@ -122,7 +124,14 @@ READOUT_CFG = layout([("latency", 10, 1), ("zs_mode", 2, 1), ("zs_normal", 16, 1
                       ("zs_minimal", 16, 1), ("force_mask", 25, NUM_LINKS), ("timeout", 8, 1),
                       ("filter_enable", 1, 1), ("filter_min", 28, 1), ("filter_max", 28, 1),
                       ("filter_pedestal", 16, 1), ("filter_thr_loss", 16, 1),
-                      ("time_cfg", 52, 1)])
+                      ("time_cfg", 52, 1), ("cal_zs_mode", 2, 1)])
+CAL_STEP = layout([("amplitude", 12, 1), ("count", 8, 1), ("tower_mask", 32, 1)])
+CAL_CFG = layout([("steps", 4, 1), ("loop_enable", 1, 1), ("zs_mode", 2, 1), ("period", 8, 1),
+                  ("fire_bunch", 12, 1), ("delay", 10, 1), ("step", 52, 8)])
+CAL_STATUS = layout([("armed", 1, 1), ("running", 1, 1), ("done", 1, 1), ("pending", 1, 1),
+                     ("step", 3, 1), ("pulse", 8, 1), ("passes", 16, 1)])
+CAL_EVENTS = layout([("fired", 1, 1), ("read_out", 1, 1), ("refused", 1, 1), ("missed", 1, 1),
+                     ("skipped", 1, 1), ("done", 1, 1)])
 INJECT = layout([("target", 3, 1), ("link", 5, 1), ("bit_a", 7, 1), ("bit_b", 7, 1)])
 TL_EVENTS = layout([("bad_frame", 1, 1), ("lock_lost", 1, 1), ("mismatch", 1, 1)])
 RL_EVENTS = layout([("crc", 1, 1), ("length", 1, 1), ("timeout", 1, 1), ("missing", 1, 1),
@@ -142,7 +151,7 @@ INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "tcd
           "bxa_csr_mismatch", "bxa_csr_hist_status", "bxa_csr_delay_write", "bxa_csr_delay",
           "srp_csr_halo_missing",
           "l1b_csr_events", "l1b_csr_next_event", "rin_csr_events", "evb_csr_reject",
-          "evb_csr_occupancy", "axis_csr_tdata", "axis_csr_tlast", "axis_csr_tvalid",
+          "evb_csr_occupancy", "cal_csr_status", "cal_csr_events", "axis_csr_tdata", "axis_csr_tlast", "axis_csr_tvalid",
           "axis_csr_tready"]
 
 TOP_INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "tl_data_i",

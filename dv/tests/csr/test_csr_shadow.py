@@ -3,7 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from csr_env import (ACTIVE_OFFSET, BROADCAST_BC0, BXA_CFG, INJECT, READOUT_CFG, SEGMENT,
+from csr_env import (ACTIVE_OFFSET, BROADCAST_BC0, BXA_CFG, CAL_CFG, CAL_STEP, INJECT,
+                     READOUT_CFG, SEGMENT,
                      SRP_CFG, TET_CFG, THROTTLE_CFG, THROTTLE_LEVEL, TIME_CFG, TIMING, TIMING_CFG,
                      TPG_CFG, Env, layout, member)
 
@@ -81,7 +82,9 @@ def expected_ports(model):
         delay=delays, hist_auto_align=f("HIST_CFG", "AUTO_ALIGN"),
         hist_orbits=f("HIST_CFG", "ORBITS"), hist_window_start=f("HIST_CFG", "WINDOW_START"),
         hist_gap_len=f("HIST_GAP", "GAP_LEN"), hist_near_empty=f("HIST_GAP", "NEAR_EMPTY"),
-        hist_occupancy_level=f("HIST_GAP", "OCC_LEVEL")))
+        hist_occupancy_level=f("HIST_GAP", "OCC_LEVEL"),
+        hist_mask_enable=f("HIST_MASK", "ENABLE"), hist_mask_start=f("HIST_MASK", "START"),
+        hist_mask_length=f("HIST_MASK", "LENGTH")))
     strips = [(model.value("STRIP_MAP", slot // 4) >> (8 * (slot % 4))) & 0xFF for slot in range(160)]
     segments = [pack(SEGMENT, dict(start=f("SEGMENT_A", "START", j), base=f("SEGMENT_A", "BASE", j),
                                    slope=f("SEGMENT_B", "SLOPE", j))) for j in range(16)]
@@ -106,7 +109,15 @@ def expected_ports(model):
         time_cfg=pack(TIME_CFG, dict(
             mode=f("TIME_CFG", "MODE"), window_low=f("TIME_CFG", "TLO"),
             window_high=f("TIME_CFG", "THI"), pedestal=f("TIME_PED", "PEDESTAL"),
-            amp_min=f("TIME_AMP", "MIN")))))
+            amp_min=f("TIME_AMP", "MIN"))),
+        cal_zs_mode=f("CAL_CFG", "ZS_MODE")))
+    steps = [pack(CAL_STEP, dict(amplitude=f("CAL_STEP", "AMPLITUDE", j),
+                                 count=f("CAL_STEP", "COUNT", j),
+                                 tower_mask=f("CAL_MASK", "MASK", j))) for j in range(8)]
+    ports["csr_cal_cfg"] = pack(CAL_CFG, dict(
+        steps=f("CAL_CFG", "STEPS"), loop_enable=f("CAL_CFG", "LOOP"),
+        zs_mode=f("CAL_CFG", "ZS_MODE"), period=f("CAL_CFG", "PERIOD"),
+        fire_bunch=f("CAL_FIRE", "FIRE_BUNCH"), delay=f("CAL_FIRE", "DELAY"), step=steps))
     return ports
 
 
@@ -124,7 +135,8 @@ CONFIG_REGISTERS = [r for r in ("ORBIT_LEN", "TIMING_CFG", "LRX_CFG", "LINK_DELA
                                 "THROTTLE_BUSY", "THROTTLE_HYST", "ZS_CFG", "ZS_THR", "TIME_CFG",
                                 "TIME_PED", "TIME_AMP", "RIN_TIMEOUT", "FORCE_MASK",
                                 "FILTER_CFG", "FILTER_MIN_STAGE", "FILTER_MAX_STAGE",
-                                "FILTER_PEDESTAL", "FILTER_THR_LOSS")]
+                                "FILTER_PEDESTAL", "FILTER_THR_LOSS", "HIST_MASK", "CAL_CFG",
+                                "CAL_FIRE", "CAL_STEP", "CAL_MASK")]
 
 
 async def write_all(env, model, orbit_len=None):
@@ -378,7 +390,9 @@ async def bad_word_held_at_port(dut):
 
     # one word of each kind of consumer, trigger path and readout path
     cases = [("TET_MIN", 0, 3), ("LINK_DELAY", 2, 30), ("SRP_THR", 17, 16), ("ZS_THR", 0, 9),
-             ("TIME_CFG", 0, 18), ("TIME_AMP", 0, 17), ("FORCE_MASK", 31, 24), ("ORBIT_LEN", 0, 6)]
+             ("TIME_CFG", 0, 18), ("TIME_AMP", 0, 17), ("FORCE_MASK", 31, 24), ("ORBIT_LEN", 0, 6),
+             ("HIST_MASK", 0, 31), ("CAL_CFG", 0, 9), ("CAL_FIRE", 0, 20), ("CAL_STEP", 7, 16),
+             ("CAL_MASK", 3, 0)]
     for count, (name, index, bit) in enumerate(cases, start=1):
         reg = env.reg(name)
         addr = reg.addrs[index]
@@ -481,3 +495,34 @@ async def hist_start_pulse(dut):
     await env.cycles(4)
     counter.cancel()
     assert sum(pulses) == 1
+
+
+@cocotb.test(timeout_time=80, timeout_unit="us")
+async def cal_start_stop_pulses(dut):
+    """CMD.CAL_START and CMD.CAL_STOP give one pulse each in the cycle that completes the write,
+    and a write with both bits gives only the stop."""
+    env = Env(dut)
+    await env.start()
+    cmd = env.reg("CMD")
+    seen = []
+
+    async def record():
+        while True:
+            await FallingEdge(dut.clk)
+            seen.append((int(env.csr.csr_cal_start.value), int(env.csr.csr_cal_stop.value),
+                         int(dut.pready.value) and int(dut.pwrite.value)))
+
+    recorder = cocotb.start_soon(record())
+    cases = [(cmd.place("CAL_START", 1), 1, 0), (cmd.place("CAL_STOP", 1), 0, 1),
+             (cmd.place("CAL_START", 1) | cmd.place("CAL_STOP", 1), 0, 1),
+             (cmd.place("HIST_START", 1), 0, 0)]
+    for word, starts, stops in cases:
+        seen.clear()
+        await env.write_reg("CMD", word)
+        await env.cycles(4)
+        assert sum(s for s, _, _ in seen) == starts, f"CMD 0x{word:X}: start pulses"
+        assert sum(t for _, t, _ in seen) == stops, f"CMD 0x{word:X}: stop pulses"
+        for start, stop, completing in seen:
+            if start or stop:
+                assert completing, f"CMD 0x{word:X}: pulse outside the completing cycle"
+    recorder.cancel()

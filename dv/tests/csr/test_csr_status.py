@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from csr_env import (HIST_STATUS, L1B_EVENTS, OOS_CAUSE, RL_EVENTS, RL_EVENTS_W, TIMING, TL_EVENTS,
-                     Env)
+from csr_env import (CAL_EVENTS, CAL_STATUS, HIST_STATUS, L1B_EVENTS, OOS_CAUSE, RL_EVENTS,
+                     RL_EVENTS_W, TIMING, TL_EVENTS, Env)
 
 NUM_LINKS = 32
 THROTTLE_FULL = 3
@@ -277,6 +277,7 @@ async def sticky_bits_and_interrupt(dut):
         ("HIST_DONE", dut.bxa_csr_hist_status, bit(HIST_STATUS, "done")),
         ("FULL", dut.l1b_csr_events, bit(L1B_EVENTS, "lost_event")),
         ("RUN_MERGE", dut.l1b_csr_events, bit(L1B_EVENTS, "run_merge")),
+        ("CAL_DONE", dut.cal_csr_events, bit(CAL_EVENTS, "done")),
     ]
     for field, signal, value in sources:
         await env.pulse(signal, value)
@@ -286,7 +287,7 @@ async def sticky_bits_and_interrupt(dut):
         await env.write_reg("IRQ_MASK", irq.place(field, 1))
         await FallingEdge(dut.clk)
         assert int(dut.irq_o.value) == 1, field
-        await env.write_reg("IRQ_MASK", 0x3FF ^ irq.place(field, 1))
+        await env.write_reg("IRQ_MASK", 0x7FF ^ irq.place(field, 1))
         await FallingEdge(dut.clk)
         assert int(dut.irq_o.value) == 0, field
         await env.write(irq.addrs[0], irq.place(field, 1))
@@ -424,3 +425,88 @@ async def listed_sum_saturates_and_clears(dut):
     assert await listed_near_clear(env, 20, 17, 0) == 0
     assert await env.read(reg.addrs[21]) == 0
     assert await listed_near_clear(env, 20, 17, 1) == 17
+
+
+CAL_FIELDS = {"fired": ("CAL_COUNT_A", "FIRED"), "read_out": ("CAL_COUNT_A", "READ_OUT"),
+              "refused": ("CAL_COUNT_B", "REFUSED"), "missed": ("CAL_COUNT_B", "MISSED"),
+              "skipped": ("CAL_COUNT_C", "SKIPPED")}
+
+
+async def cal_counts(env):
+    words = {name: await env.read_reg(name) for name in ("CAL_COUNT_A", "CAL_COUNT_B", "CAL_COUNT_C")}
+    return {kind: env.reg(reg).field_value(words[reg], field)
+            for kind, (reg, field) in CAL_FIELDS.items()}
+
+
+async def cal_pulse_near_clear(env, kind, offset):
+    """Pulse one calibration event in the cycle of the counter clear plus offset cycles."""
+    dut = env.dut
+    env.apb.write_nowait(env.addr("CMD"), env.reg("CMD").place("COUNTER_CLEAR", 1))
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.psel.value) and int(dut.penable.value):
+            break
+    for _ in range(offset):
+        await FallingEdge(dut.clk)
+    dut.cal_csr_events.value = bit(CAL_EVENTS, kind)
+    await FallingEdge(dut.clk)
+    dut.cal_csr_events.value = 0
+    await env.apb.wait()
+    await env.cycles(3)
+    return (await cal_counts(env))[kind]
+
+
+@cocotb.test(timeout_time=690, timeout_unit="us")
+async def calibration_status_and_counters(dut):
+    """CAL_STATUS shows the sequencer state, the five calibration counters count their own
+    pulses, saturate and clear, and a clear in the cycle of a pulse leaves zero."""
+    env = Env(dut)
+    await env.start()
+    rng = env.random
+    reg = env.reg("CAL_STATUS")
+
+    for _ in range(20):
+        fields = dict(armed=rng.randrange(2), running=rng.randrange(2), done=rng.randrange(2),
+                      pending=rng.randrange(2), step=rng.randrange(8), pulse=rng.randrange(256),
+                      passes=rng.randrange(1 << 16))
+        dut.cal_csr_status.value = sum(value << CAL_STATUS[name][0] for name, value in fields.items())
+        word = await env.read(reg.addrs[0])
+        for name, field in (("armed", "ARMED"), ("running", "RUNNING"), ("done", "DONE"),
+                            ("pending", "PENDING"), ("step", "STEP"), ("pulse", "PULSE"),
+                            ("passes", "PASS")):
+            assert reg.field_value(word, field) == fields[name], f"CAL_STATUS.{field}"
+    await env.write(reg.addrs[0], 0, error=True)
+    dut.cal_csr_status.value = 0
+
+    # random pulses, the done pulse counts nowhere
+    expected = dict.fromkeys(CAL_FIELDS, 0)
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+        value = 0
+        for name in list(CAL_FIELDS) + ["done"]:
+            if rng.random() < 0.3:
+                value |= bit(CAL_EVENTS, name)
+                if name in expected:
+                    expected[name] += 1
+        dut.cal_csr_events.value = value
+    await RisingEdge(dut.clk)
+    dut.cal_csr_events.value = 0
+    await env.cycles(3)
+    assert await cal_counts(env) == expected
+    await env.command("COUNTER_CLEAR")
+    assert await cal_counts(env) == dict.fromkeys(CAL_FIELDS, 0)
+
+    # FIRED held for 65,540 cycles stops at 0xFFFF, the others stay at zero
+    await RisingEdge(dut.clk)
+    dut.cal_csr_events.value = bit(CAL_EVENTS, "fired")
+    await env.cycles(65540)
+    dut.cal_csr_events.value = 0
+    await env.cycles(3)
+    counts = await cal_counts(env)
+    assert counts["fired"] == 0xFFFF, f"FIRED {counts['fired']}"
+    assert all(counts[name] == 0 for name in CAL_FIELDS if name != "fired")
+
+    # a clear and a pulse in one cycle leave zero, a pulse one cycle later counts
+    for kind in CAL_FIELDS:
+        assert await cal_pulse_near_clear(env, kind, 0) == 0, f"{kind} counted over the clear"
+        assert await cal_pulse_near_clear(env, kind, 1) == 1, f"{kind} lost after the clear"
