@@ -5,6 +5,7 @@ module gt_bxa_cov (
     input logic valid_s9_q,
     input logic inside_s9_q,
     input logic before_s9_q,
+    input logic masked_s9_q,
     input logic hist_gap_end
 );
 
@@ -17,6 +18,8 @@ module gt_bxa_cov (
   cover property (active_q && valid_s9_q && inside_s9_q && !before_s9_q);
   c_hist_window_across_bc0 :
   cover property (active_q && valid_s9_q && inside_s9_q && before_s9_q);
+  c_hist_mask_inside_window :
+  cover property (active_q && valid_s9_q && inside_s9_q && masked_s9_q);
   c_hist_run_end :
   cover property (hist_gap_end);
 
@@ -29,5 +32,6 @@ bind gt_bxa_hist gt_bxa_cov u_gt_bxa_cov (
     .valid_s9_q  (valid_s9_q),
     .inside_s9_q (inside_s9_q),
     .before_s9_q (before_s9_q),
+    .masked_s9_q (masked_s9_q),
     .hist_gap_end(hist_gap_end)
 );
