@@ -61,5 +61,6 @@ RECORD = Layout(
     ("bc0_tag", 1), ("bunch", 12), ("total", 21), ("quadrant", 76), ("flag", 64),
     ("class_code", 64), ("halo_missing", 8),
 )
+CAL_MARK = Layout(("calibration", 1), ("step", 3), ("pulse", 8), ("amplitude", 12))
 DESC = Layout(("renumbered", 1), ("event_type", 3), ("event_number", 24), ("bunch", 12),
-              ("orbit", 32), ("slot", 3), ("record", RECORD.width))
+              ("orbit", 32), ("slot", 3), ("cal", CAL_MARK.width), ("record", RECORD.width))

@@ -61,15 +61,16 @@ if {[llength $unit_inputs] > 0} {
   set_input_delay -min [expr {$launch_latency + $io_min}] -clock clk [get_ports $unit_inputs]
 }
 
-# In gt_evb, the descriptor comes from logic after a late register of gt_l1b, the meta word
-# and read grant of gt_rin answer requests of gt_evb in the same cycle, and the close valid
-# passes through gt_rin from the timing record. Their maximum delay is the latest arrival
-# measured at WC in the sending layouts with margin, and every path from them still has the
-# slack that the layout reports. With the channel-timing RTL the descriptor arrived at
-# 1397 ps, 43 ps past the 52 percent first set, so the figure is 56 percent.
+# In gt_evb, the meta word and the read grant of gt_rin answer requests of gt_evb in the same
+# cycle, so their paths leave gt_evb, cross gt_rin and return. Their maximum delay is 52 percent
+# of the period (1354.1 ps). Their latest arrivals at WC were 1193.4 ps for the meta word and
+# 1172.8 ps for the grant in the layouts of the current RTL and 1083.6 ps and 1088.7 ps in those
+# of the registered release, and both met 52 percent in the port check of the channel-timing
+# layouts. The descriptor, its valid and the close valid leave their units from registers and
+# keep the normal budget.
 if {[current_design] eq "gt_evb"} {
-  set_input_delay -max [expr {0.56 * $clock_period}] -clock clk [get_ports {
-    l1b_evb_desc l1b_evb_desc_valid rin_evb_meta rin_evb_rd_gnt rin_evb_close_valid
+  set_input_delay -max [expr {0.52 * $clock_period}] -clock clk [get_ports {
+    rin_evb_meta rin_evb_rd_gnt
   }]
 }
 

@@ -181,10 +181,17 @@ module gt_l1b_order_fv
       .runs_tcd_full             (runs_full)
   );
 
-  // the output handler pops only a shown descriptor
+  // The output handler pops only a shown descriptor. The registered
+  // descriptor is the head of the previous cycle, and that head is still
+  // there. The bounded order check and the checker in every simulation assert
+  // it, while the induction of the class check would have to count the L1As
+  // of every run to see it, so there it is assumed.
   always @(posedge clk) begin
     if (rst_n) begin
       assume (!desc_pop || desc_valid);
+      if (CHECK == 1) begin
+        assume (!desc_valid || u_events.head_valid);
+      end
     end
   end
 
@@ -231,8 +238,12 @@ module gt_l1b_order_fv
   assign normal = !misplaced && (resync || throttle == THROTTLE_READY
                                  || throttle == THROTTLE_WARNING) && slots_free;
   assign pop = desc_pop && desc_valid;
+
+  // The descriptor is registered and a pop takes the head of its own cycle,
+  // so the head tells whether the pop frees an L1A FIFO entry.
   assign fifo_pop = pop && !resync
-      && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY);
+      && (u_events.head_desc.event_type == EVENT_NORMAL
+          || u_events.head_desc.event_type == EVENT_EMPTY);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -278,8 +289,10 @@ module gt_l1b_order_fv
 
   assign tracked_class = tracked_normal_q ? EVENT_NORMAL : EVENT_EMPTY;
 
+  // The descriptor is registered, so one popped in a resync cycle was shown
+  // before the resync and keeps its type.
   always_comb begin
-    if (tracked_flushed_q || resync) begin
+    if (tracked_flushed_q) begin
       tracked_type = EVENT_FLUSHED;
     end else if (tracked_lost) begin
       tracked_type = EVENT_LOST;
@@ -354,8 +367,9 @@ module gt_l1b_order_fv
   if (CHECK == 0) begin : g_order
     always @(posedge clk) begin
       if (rst_n) begin
-        // no descriptor without a pending L1A
+        // no descriptor without a pending L1A, and the registered one still at the head
         assert (!desc_valid || pending_q != '0);
+        assert (!desc_valid || u_events.head_valid);
         // the tracked L1A gives exactly its descriptor, in its place and with its number
         assert (!tracked_pop || desc.event_type == tracked_type);
         assert (!tracked_pop || runs_renumbered || desc.event_number == tracked_number_q);

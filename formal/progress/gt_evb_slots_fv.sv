@@ -112,7 +112,6 @@ module gt_evb_slots_fv
   always @(posedge clk) begin
     if (rst_n) begin
       assume (!open_slot || (!resync && count_q < (SLOT_W + 1)'(NUM_SLOTS)));
-      assume (!resync || close_valid == '0);
       for (int link = 0; link < NUM_LINKS; link++) begin
         assume (!close_valid[link] || (held_q[close[link].slot]
                                        && !closed_q[close[link].slot][link]));

@@ -108,7 +108,8 @@ module gt_evb_out
     tcd_timing.l1a,
     tcd_timing.ecr,
     desc_q.event_type,
-    desc_q.slot
+    desc_q.slot,
+    desc_q.cal
   };
 
   assign resync = tcd_timing.resync;

@@ -62,10 +62,15 @@ module gt_evb_slots
   gt_evb_part_t [NUM_BUILDERS-1:0]                    fire_part_q;
   logic                                               fire_incomplete_q;
 
-  // closes, the ones with data wait for their builder's adder
+  // Closes, the ones with data wait for their builder's adder. The readout
+  // inputs send the close valid straight from a register, so a close of the
+  // cycle before a resync can arrive with it. It is dropped, because the
+  // resync clears every slot.
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_close
-    assign close_ok[link]  = rin_evb_close_valid[link] && rin_evb_close[link].status == CLOSE_OK;
-    assign close_bad[link] = rin_evb_close_valid[link] && rin_evb_close[link].status != CLOSE_OK;
+    assign close_ok[link] = rin_evb_close_valid[link] && !tcd_resync
+        && rin_evb_close[link].status == CLOSE_OK;
+    assign close_bad[link] = rin_evb_close_valid[link] && !tcd_resync
+        && rin_evb_close[link].status != CLOSE_OK;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

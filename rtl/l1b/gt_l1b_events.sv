@@ -95,10 +95,14 @@ module gt_l1b_events
   logic [DescW-1:0] fifo_rdata;
   gt_frag_desc_t fifo_desc;
 
-  // descriptor selection
+  // descriptor selection and output register
   logic show_flushed;
   logic show_fifo;
   logic desc_pop;
+  gt_frag_desc_t head_desc;
+  logic head_valid;
+  gt_frag_desc_t desc_q;
+  logic desc_valid_q;
 
   // counter pulses
   owed_t single_owed_q;
@@ -275,20 +279,41 @@ module gt_l1b_events
   assign show_fifo = !show_flushed && (fifo_count_q != '0);
 
   always_comb begin
-    l1b_evb_desc = '0;
-    l1b_evb_desc_valid = runs_events_valid && (!show_fifo || head_loaded_q);
+    head_desc  = '0;
+    head_valid = runs_events_valid && (!show_fifo || head_loaded_q);
     if (show_fifo) begin
-      l1b_evb_desc = fifo_desc;
+      head_desc = fifo_desc;
     end else begin
-      l1b_evb_desc.event_type   = show_flushed ? EVENT_FLUSHED : EVENT_LOST;
-      l1b_evb_desc.event_number = runs_events_first;
+      head_desc.event_type   = show_flushed ? EVENT_FLUSHED : EVENT_LOST;
+      head_desc.event_number = runs_events_first;
     end
-    l1b_evb_desc.renumbered = runs_events_renumbered;
+    head_desc.renumbered = runs_events_renumbered;
   end
 
-  // The output handler pops only a descriptor that is shown, which the
-  // checker asserts, so the pop is not gated by a valid that a resync of the
-  // same cycle would make late.
+  // The event builder sees the head one cycle late, from a register. A popped
+  // head stays in the register for the cycle in which it leaves the queue, so
+  // the valid drops for that cycle. A resync shows on the head at once and in
+  // the register one cycle later, which the event builder allows for because
+  // it takes no descriptor in a resync cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_q <= 1'b0;
+    end else begin
+      desc_valid_q <= head_valid && !evb_l1b_desc_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid) begin
+      desc_q <= head_desc;
+    end
+  end
+
+  assign l1b_evb_desc = desc_q;
+  assign l1b_evb_desc_valid = desc_valid_q;
+
+  // The output handler pops only the registered descriptor, which the checker
+  // asserts. It is the head of this cycle, so the pop takes the head directly.
   assign desc_pop = evb_l1b_desc_pop;
   assign fifo_pop = desc_pop && show_fifo;
   assign events_runs_consume = desc_pop;

@@ -60,7 +60,8 @@ module gt_l1b_slots
     csr_readout_cfg.filter_min,
     csr_readout_cfg.filter_max,
     csr_readout_cfg.filter_pedestal,
-    csr_readout_cfg.filter_thr_loss
+    csr_readout_cfg.filter_thr_loss,
+    csr_readout_cfg.cal_zs_mode
   };
 
   assign release_slot = evb_l1b_release && !events_slots_flush && (open_count_q != '0);
@@ -178,6 +179,7 @@ module gt_l1b_slots
       l1b_rin_bcast.zs_normal    <= csr_readout_cfg.zs_normal;
       l1b_rin_bcast.zs_minimal   <= csr_readout_cfg.zs_minimal;
       l1b_rin_bcast.time_cfg     <= csr_readout_cfg.time_cfg;
+      l1b_rin_bcast.calibration  <= 1'b0;
     end
     if (timeout_fire) begin
       l1b_rin_timeout_slot <= timeout_slot;

@@ -8,7 +8,10 @@ module gt_rin_slots
     input  logic                                      rst_n,
     input  logic                                      tcd_resync,
     // slot control
+    // verilator lint_off UNUSEDSIGNAL
+    // the calibration bit is for the event builder, whose settings are already in the word
     input  gt_slot_bcast_t                            l1b_rin_bcast,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                      l1b_rin_bcast_valid,
     input  logic             [CHANNELS_PER_TOWER-1:0] csr_rin_force_mask,
     input  logic                                      l1b_rin_timeout,
@@ -114,6 +117,7 @@ module gt_rin_slots
   logic             [         SLOT_W-1:0]                         pick_slot;
   gt_close_e                                                      pick_status;
   logic                                                           close_valid_q;
+  logic                                                           close_counted;
   gt_close_t                                                      close_q;
   logic             [CHANNEL_COUNT_W-1:0]                         close_listed_q;
   logic                                                           crc_error_q;
@@ -403,8 +407,11 @@ module gt_rin_slots
   assign slots_target_cfg = cfg_q[target_slot_q];
   assign slots_time_cfg = time_cfg_q;
 
+  // A close registered in the cycle before a resync still leaves in the resync
+  // cycle. The event builder drops it there, and it is not counted here.
   assign rin_evb_close = close_q;
-  assign rin_evb_close_valid = close_valid_q && !tcd_resync;
+  assign rin_evb_close_valid = close_valid_q;
+  assign close_counted = close_valid_q && !tcd_resync;
 
   assign rin_evb_meta.status = status_q[evb_rin_meta_slot];
   assign rin_evb_meta.flag = flag_q[evb_rin_meta_slot];
@@ -414,8 +421,8 @@ module gt_rin_slots
   assign slots_crc_error = crc_error_q;
   assign slots_length_error = length_error_q;
   assign slots_header_mismatch = header_mismatch_q;
-  assign slots_missing = rin_evb_close_valid && close_q.status == CLOSE_MISSING;
-  assign slots_timeout = rin_evb_close_valid && close_q.status == CLOSE_TIMEOUT;
-  assign slots_listed = rin_evb_close_valid ? close_listed_q : '0;
+  assign slots_missing = close_counted && close_q.status == CLOSE_MISSING;
+  assign slots_timeout = close_counted && close_q.status == CLOSE_TIMEOUT;
+  assign slots_listed = close_counted ? close_listed_q : '0;
 
 endmodule

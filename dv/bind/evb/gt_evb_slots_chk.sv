@@ -91,7 +91,7 @@ module gt_evb_slots_chk
     end
     release_collision = 1'b0;
     for (int link = 0; link < NUM_LINKS; link++) begin
-      if (release_now && ((rin_evb_close_valid[link] &&
+      if (release_now && !tcd_resync && ((rin_evb_close_valid[link] &&
           rin_evb_close[link].slot == release_head_q) ||
           (add_valid_q[link/LINKS_PER_BUILDER] &&
           add_hold_q[link/LINKS_PER_BUILDER].slot == release_head_q))) begin
@@ -110,6 +110,12 @@ module gt_evb_slots_chk
   close_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) !close_twice)
   else $error("a link closed a slot twice");
+
+  // a close that meets a resync is dropped with the slots it names
+  close_dropped_in_resync_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tcd_resync |=> hold_valid_q == '0 && add_valid_q == '0)
+  else $error("close of a resync cycle kept");
 
   hold_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)

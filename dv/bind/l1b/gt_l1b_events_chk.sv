@@ -20,6 +20,7 @@ module gt_l1b_events_chk
     input logic                             runs_valid,
     input logic          [     EVENT_W-1:0] runs_first,
     input logic                             runs_renumbered,
+    input logic                             head_valid,
     input gt_frag_desc_t                    desc,
     input logic                             desc_valid,
     input logic                             desc_pop
@@ -87,8 +88,9 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid)
   else $error("descriptor popped while not valid");
 
-  // A merge may mark the run of the descriptor on show, so the mark alone may
-  // rise before the pop.
+  // The descriptor is the head of the previous cycle. A merge may mark the
+  // run of a shown descriptor, so the mark alone may rise before the pop, and
+  // a resync turns it into a flushed one in the next cycle.
   gt_frag_desc_t desc_unmarked;
 
   always_comb begin
@@ -98,10 +100,23 @@ module gt_l1b_events_chk
 
   desc_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && !desc_pop |=> flush || (desc_valid && $stable(
+      desc_valid && !desc_pop && !flush |=> desc_valid && $stable(
       desc_unmarked
-  )))
+  ))
   else $error("descriptor changed before its pop");
+
+  desc_flushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_pop && flush |=> desc_valid && desc.event_type == EVENT_FLUSHED)
+  else $error("descriptor not flushed after a resync");
+
+  desc_head_shown_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> head_valid)
+  else $error("registered descriptor no longer at the head");
+
+  desc_gone_after_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |=> !desc_valid)
+  else $error("popped descriptor still shown");
 
   // a bad candidate part reaches the fragment as count 0 and zero positions
   desc_cand_bad_zero_a :
@@ -124,19 +139,24 @@ module gt_l1b_events_chk
 
   desc_renumbered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid |-> desc.renumbered == runs_renumbered)
+      started_q && desc_valid |-> desc.renumbered == $past(
+      runs_renumbered
+  ))
   else $error("descriptor and run queue disagree on the renumbered mark");
 
   fifo_number_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && !runs_renumbered
+      started_q && desc_valid && !desc.renumbered
       && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY)
-      |-> desc.event_number == runs_first)
+      |-> desc.event_number == $past(
+      runs_first
+  ))
   else $error("L1A FIFO head and run queue disagree on the event number");
 
   // Every L1A gives exactly one descriptor, in order, with its own number
   // since the last resync or ECR. The expected descriptors wait in L1A order
-  // in a ring, and a resync turns every pending one into a flushed one.
+  // in a ring, and a resync turns every pending one into a flushed one. A pop
+  // in the resync cycle takes the descriptor shown before the resync.
   localparam int unsigned RingW = 12;
   localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
 
@@ -170,7 +190,7 @@ module gt_l1b_events_chk
   assign normal_expected = !lost_expected && slots_free
       && (flush || throttle == THROTTLE_READY || throttle == THROTTLE_WARNING);
   assign expected_type = lost_expected ? EVENT_LOST : normal_expected ? EVENT_NORMAL : EVENT_EMPTY;
-  assign head_type = (flushed_ahead != '0) ? EVENT_FLUSHED : expected_type_q[expected_head_q];
+  assign head_type = (flushed_ahead_q != '0) ? EVENT_FLUSHED : expected_type_q[expected_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +207,7 @@ module gt_l1b_events_chk
       next_number_q <= l1a ? next_number + 1'b1 : next_number;
       lost_state_q <= lost_state || (l1a && lost_expected);
       entries_q       <= entries + FifoCountW'(l1a && !lost_expected)
-          - FifoCountW'(pop && (head_type == EVENT_NORMAL || head_type == EVENT_EMPTY));
+          - FifoCountW'(pop && !flush && (head_type == EVENT_NORMAL || head_type == EVENT_EMPTY));
     end
   end
 
@@ -213,7 +233,7 @@ module gt_l1b_events_chk
 
   descriptor_number_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop && !runs_renumbered |-> desc.event_number == expected_number_q[expected_head_q])
+      pop && !desc.renumbered |-> desc.event_number == expected_number_q[expected_head_q])
   else
     $error(
         "descriptor of event %0d, expected %0d",
@@ -246,6 +266,7 @@ bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
     .runs_valid     (runs_events_valid),
     .runs_first     (runs_events_first),
     .runs_renumbered(runs_events_renumbered),
+    .head_valid     (head_valid),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),
     .desc_pop       (evb_l1b_desc_pop)

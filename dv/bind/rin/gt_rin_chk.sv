@@ -139,8 +139,17 @@ module gt_rin_chk
       rin_csr_events.listed <= CHANNEL_COUNT_W'(EntryLimit))
   else $error("more late channels listed than a packet has");
 
-  no_close_in_resync_a :
-  assert property (@(posedge clk) disable iff (!rst_n) resync |-> !rin_evb_close_valid);
+  // a close leaves from its register, so only one registered before the
+  // resync can meet it, and none follows it
+  no_close_after_resync_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resync |=> !rin_evb_close_valid)
+  else $error("close in the cycle after a resync");
+
+  close_not_counted_in_resync_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resync |-> !rin_csr_events.missing && !rin_csr_events.timeout
+      && rin_csr_events.listed == '0)
+  else $error("close counted in a resync cycle");
 
   // derandomizer writes
   write_open_a :

@@ -11,7 +11,10 @@ OK, MISSING, TIMEOUT, ERROR = range(4)
 ENERGY_MAX = (1 << 28) - 1
 TIME_OFF, TIME_FLAG, TIME_SUPPRESS, TIME_SUPPRESS_ALT = range(4)
 TIME_CFG_W = 52
-SLOT_BCAST_W = 189
+SLOT_BCAST_W = 190
+# fields below the timing settings: the calibration bit of a broadcast, the calibration mode of the settings
+BCAST_TAIL_W = 1
+CFG_TAIL_W = 2
 
 
 @dataclass
@@ -152,7 +155,7 @@ def meta_word(link):
 
 def bcast_word(slot, time_mode):
     """gt_slot_bcast_t with the slot and the timing mode set and the rest zero."""
-    return (slot << (SLOT_BCAST_W - 3)) | (time_mode << (TIME_CFG_W - 2))
+    return (slot << (SLOT_BCAST_W - 3)) | (time_mode << (TIME_CFG_W - 2 + BCAST_TAIL_W))
 
 
 def entry_word(samples):
@@ -163,7 +166,8 @@ def readout_cfg(cfg):
     """gt_readout_cfg_t with the filter fields and the timing mode set and the rest zero."""
     filter_fields = ((cfg.enable << 88) | (cfg.minimum << 60) | (cfg.maximum << 32)
                      | (cfg.pedestal << 16) | cfg.thr_loss)
-    return (filter_fields << TIME_CFG_W) | (cfg.time_mode << (TIME_CFG_W - 2))
+    return ((filter_fields << (TIME_CFG_W + CFG_TAIL_W))
+            | (cfg.time_mode << (TIME_CFG_W - 2 + CFG_TAIL_W)))
 
 
 def decision_fields(value):

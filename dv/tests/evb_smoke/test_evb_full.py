@@ -11,7 +11,8 @@ from test_evb_smoke import Bench, filter_config
 
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
 RECORD_W = 707
-EVENT_LSB = RECORD_W + 3 + 32 + 12
+CAL_W = 24
+EVENT_LSB = RECORD_W + CAL_W + 3 + 32 + 12
 TRIGGER_BEATS = 4
 FLAG_BEATS = 2
 VERSION = 1
@@ -26,7 +27,7 @@ def words_beat(words):
 
 def descriptor(kind, number, bunch, orbit, slot):
     """gt_frag_desc_t with an all-zero trigger record."""
-    return ((((kind << 24 | number) << 12 | bunch) << 32 | orbit) << 3 | slot) << RECORD_W
+    return ((((kind << 24 | number) << 12 | bunch) << 32 | orbit) << 3 | slot) << (CAL_W + RECORD_W)
 
 
 def fragment(kind, number, bunch, orbit, decision=None, blocks=(), timing=False):

@@ -348,7 +348,8 @@ class Bench:
             got = BCAST.unpack(int(dut.l1b_rin_bcast.value))
             want = dict(slot=due["slot"], event_number=due["number"], bunch=due["bunch"],
                         flag=self.lookups[due["xing"]]["flag"], zs_mode=self.zs[0],
-                        zs_normal=self.zs[1], zs_minimal=self.zs[2], time_cfg=TIME_SETTINGS)
+                        zs_normal=self.zs[1], zs_minimal=self.zs[2], time_cfg=TIME_SETTINGS,
+                        calibration=0)
             assert got == want, f"cycle {self.cycle}: broadcast {got} != {want}"
             due["broadcast"] = True
             self.bcasts += 1
@@ -395,7 +396,7 @@ class Bench:
             want = dict(renumbered=int(run["renumbered"]), event_type=entry["type"],
                         event_number=entry["number"],
                         bunch=entry["bunch"], orbit=entry["orbit"], slot=entry["slot"],
-                        record=lookup["record"])
+                        cal=0, record=lookup["record"])
             if got != want:
                 diff = {k: (hex(got[k]), hex(want[k])) for k in want if got[k] != want[k]}
                 if "record" in diff:

@@ -15,6 +15,7 @@ READOUT_CFG = Layout(
     ("latency", 10), ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16),
     ("force_mask", 32 * 25), ("timeout", 8), ("filter_enable", 1), ("filter_min", 28),
     ("filter_max", 28), ("filter_pedestal", 16), ("filter_thr_loss", 16), ("time_cfg", 52),
+    ("cal_zs_mode", 2),
 )
 TIME_CFG = Layout(("mode", 2), ("window_low", 8), ("window_high", 8), ("pedestal", 16),
                   ("amp_min", 18))
@@ -22,7 +23,8 @@ TIME_CFG = Layout(("mode", 2), ("window_low", 8), ("window_high", 8), ("pedestal
 TIME_SETTINGS = TIME_CFG.pack(mode=2, window_low=48, window_high=80, pedestal=100, amp_min=60)
 INJECT = Layout(("target", 3), ("link", 5), ("bit_a", 7), ("bit_b", 7))
 BCAST = Layout(("slot", 3), ("event_number", 24), ("bunch", 12), ("flag", 64),
-               ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16), ("time_cfg", 52))
+               ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16), ("time_cfg", 52),
+               ("calibration", 1))
 EVENTS = Layout(("ecc_single", 1), ("ecc_double", 1), ("stale", 1), ("empty_event", 1),
                 ("lost_event", 1), ("run_merge", 1))
 

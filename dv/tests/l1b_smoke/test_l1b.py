@@ -107,7 +107,8 @@ async def lost_resync_ecr(dut):
     bench.pop_chance = 0.0
     await bench.run(140)
     bench.pop_chance = 1.0
-    await bench.run(20)
+    # a descriptor is shown again two cycles after the pop of the one before
+    await bench.run(30)
     assert not bench.expected
     bench.pop_chance = 0.0
     await bench.run(60)

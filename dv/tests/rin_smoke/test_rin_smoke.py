@@ -31,7 +31,8 @@ def bcast_value(slot, event, bunch, flags, mode, normal, minimal, timing=None):
     flag_bits = sum(f << (2 * t) for t, f in enumerate(flags))
     zs = ((slot << 134) | (event << 110) | (bunch << 98) | (flag_bits << 34) | (mode << 32)
           | (normal << 16) | minimal)
-    return (zs << TIME_BITS) | time_value(timing or TimeSettings())
+    # the calibration bit, lowest, is for the event builder and stays clear here
+    return ((zs << TIME_BITS) | time_value(timing or TimeSettings())) << 1
 
 
 def inject_value(target, link, bit_a, bit_b):
@@ -151,7 +152,12 @@ class Bench:
                                    int(dut.rin_evb_rd_double.value)))
         events = int(dut.rin_csr_events.value)
         listed = events & ((1 << LISTED_BITS) - 1)
-        if dut.rin_evb_close_valid.value:
+        # a close that meets a resync leaves the register but is dropped by the event builder,
+        # and the readout input counts nothing for it
+        resync = int(dut.tcd_timing.value) >> 1 & 1
+        if dut.rin_evb_close_valid.value and resync:
+            assert listed == 0, "listed count for a close dropped by the resync"
+        elif dut.rin_evb_close_valid.value:
             v = int(dut.rin_evb_close.value)
             self.closes.append((self.cycle, (v >> 33) & 7, (v >> 31) & 3, (v >> 10) & 0x1FFFFF,
                                 (v >> 5) & 31, v & 31, listed))
