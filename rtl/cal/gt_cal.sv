@@ -39,7 +39,7 @@ module gt_cal
   logic                                bunch_zero_s1_q;
   logic                                fire_hit_s1_q;
   logic                                fire_late_s1_q;
-  logic             [      XING_W-1:0] delay_less_one_s1_q;
+  logic             [ CAL_DELAY_W-1:0] delay_less_one_s1_q;
   logic                                delay_one_s1_q;
   logic             [CAL_PERIOD_W-1:0] period_reload_s1_q;
   logic                                period_one_s1_q;
@@ -155,7 +155,7 @@ module gt_cal
       bunch_zero_s1_q     <= tcd_timing.bunch == '0;
       fire_hit_s1_q       <= tcd_timing.bunch == csr_cal_cfg.fire_bunch;
       fire_late_s1_q      <= ORBIT_LEN_W'(csr_cal_cfg.fire_bunch) >= csr_timing_cfg.orbit_len;
-      delay_less_one_s1_q <= XING_W'(delay_less_one);
+      delay_less_one_s1_q <= delay_less_one;
       delay_one_s1_q      <= csr_cal_cfg.delay <= CAL_DELAY_W'(1);
       period_reload_s1_q  <= period_less_one;
       period_one_s1_q     <= csr_cal_cfg.period <= CAL_PERIOD_W'(1);
@@ -172,8 +172,11 @@ module gt_cal
       && bunch_zero_s1_q;
   assign sequencing = starting || (running_kept && !finishing_q);
 
-  assign decided = decide && target_xing_s1_q;
-  assign taken = !target_open_s1_q || tcd_timing.l1a;
+  // The calibration crossing is decided in the cycle after its start, which is
+  // its phase 3 at the ports unless a resync strobe began a new crossing
+  // there. A record is then still freed, so it can never mark a second L1A.
+  assign decided = target_xing_s1_q;
+  assign taken = !target_open_s1_q || (decide && tcd_timing.l1a);
   assign pending_kept = pending_q && !decided;
 
   assign orbit_begin = decide && sequencing && bunch_zero_s1_q;
@@ -298,7 +301,7 @@ module gt_cal
       if (fire) begin
         record_step_q        <= step_q;
         record_pulse_q       <= pulse_q;
-        record_before_xing_q <= tcd_timing.xing + delay_less_one_s1_q;
+        record_before_xing_q <= tcd_timing.xing + XING_W'(delay_less_one_s1_q);
       end
     end
   end
