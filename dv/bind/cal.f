@@ -1,0 +1,1 @@
+cal/gt_cal_chk.sv
