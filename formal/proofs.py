@@ -30,6 +30,11 @@ PROOFS = [
     # block FIFOs
     dict(name="evb_fifo", sby="fifo/evb_fifo.sby", task="prove"),
     dict(name="evb_fifo_cover", sby="fifo/evb_fifo.sby", task="cover"),
+    # calibration sequencer: one pending record, the test pulse and the counter pulses
+    dict(name="cal_record", sby="cal/cal.sby", task="record"),
+    dict(name="cal_pulse", sby="cal/cal.sby", task="pulse"),
+    dict(name="cal_counters", sby="cal/cal.sby", task="counters"),
+    dict(name="cal_cover", sby="cal/cal.sby", task="cover"),
     # throttle
     dict(name="throttle_hold", sby="throttle/throttle.sby", task="hold"),
     dict(name="throttle_cause", sby="throttle/throttle.sby", task="cause"),
