@@ -1,0 +1,317 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+STEPS = 8
+
+# packed layouts, most significant field first
+TIMING = [("running", 1), ("xing_start", 1), ("phase", 3), ("bunch", 12), ("orbit", 32),
+          ("xing", 16), ("bc0", 1), ("l1a", 1), ("resync", 1), ("ecr", 1)]
+STEP = [("amplitude", 12), ("count", 8), ("tower_mask", 32)]
+CFG = [("steps", 4), ("loop_enable", 1), ("zs_mode", 2), ("period", 8), ("fire_bunch", 12),
+       ("delay", 10)]
+MARK = [("calibration", 1), ("step", 3), ("pulse", 8), ("amplitude", 12)]
+STATUS = [("armed", 1), ("running", 1), ("done", 1), ("pending", 1), ("step", 3), ("pulse", 8),
+          ("passes", 16)]
+EVENTS = [("fired", 1), ("read_out", 1), ("refused", 1), ("missed", 1), ("skipped", 1),
+          ("done", 1)]
+NO_EVENTS = {name: 0 for name, _ in EVENTS}
+
+
+def unpack(layout, value):
+    fields = {}
+    for name, width in reversed(layout):
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+def pack(layout, fields):
+    value = 0
+    for name, width in layout:
+        value = (value << width) | (fields.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+def pack_cfg(cfg):
+    value = pack(CFG, cfg)
+    for step in reversed(range(STEPS)):
+        value = (value << 52) | pack(STEP, cfg["step"][step])
+    return value
+
+
+class Sequencer:
+    """The calibration schedule as the specification states it, one decision per crossing."""
+
+    def __init__(self, cfg, orbit_len):
+        self.cfg = cfg
+        self.orbit_len = orbit_len
+        self.armed = self.running = self.done = self.finishing = False
+        self.step = self.pulse = self.passes = 0
+        self.pending = None
+        self.orbits_left = 0
+        self.firing_orbit = False
+        self.command = None
+        self.sync_seen = False
+
+    def status(self):
+        return dict(armed=int(self.armed), running=int(self.running), done=int(self.done),
+                    pending=int(self.pending is not None), step=self.step, pulse=self.pulse,
+                    passes=self.passes)
+
+    def decide(self, bunch, xing, l1a, sync_prior):
+        """Phase 3 at the ports: returns the test pulse (or None) and the counter pulses."""
+        cfg = self.cfg
+        events = dict(NO_EVENTS)
+        pulse_out = None
+        command, self.command = self.command, None
+        was_armed = self.armed
+        if command is not None:
+            self.running = self.finishing = self.firing_orbit = False
+            self.armed = command == "start"
+            if command == "start":
+                self.done = False
+                self.step = self.pulse = self.passes = 0
+
+        # the pending calibration crossing first
+        if self.pending is not None and self.pending["xing"] == xing:
+            events["missed"] = int(not l1a)
+            self.pending = None
+            if self.finishing:
+                self.running = self.finishing = False
+                self.done = True
+                events["done"] = 1
+
+        # then a due firing
+        starting = command is None and was_armed and sync_prior and bunch == 0
+        if starting:
+            self.armed = False
+            self.running = True
+        if starting or (self.running and not self.finishing):
+            late = cfg["fire_bunch"] >= self.orbit_len
+            if bunch == 0:
+                self.firing_orbit = starting or self.orbits_left == 0
+                if self.firing_orbit:
+                    self.orbits_left = max(cfg["period"], 1) - 1
+                else:
+                    self.orbits_left -= 1
+            due = self.firing_orbit and ((bunch == 0 and late)
+                                         or (not late and bunch == cfg["fire_bunch"]))
+            if due:
+                self.firing_orbit = False
+                if late or self.pending is not None:
+                    events["skipped"] = 1
+                else:
+                    step = cfg["step"][self.step]
+                    pulse_out = (step["amplitude"], step["tower_mask"])
+                    events["fired"] = 1
+                    self.pending = dict(xing=(xing + max(cfg["delay"], 1)) & 0xFFFF,
+                                        step=self.step, pulse=self.pulse,
+                                        amplitude=step["amplitude"])
+                    self.pulse += 1
+                    if self.pulse >= max(step["count"], 1):
+                        self.pulse = 0
+                        self.step += 1
+                        if self.step >= min(max(cfg["steps"], 1), STEPS):
+                            self.step = 0
+                            if cfg["loop_enable"]:
+                                self.passes = (self.passes + 1) & 0xFFFF
+                            else:
+                                self.finishing = True
+        else:
+            self.firing_orbit = False
+        return pulse_out, events
+
+
+class Bench:
+    def __init__(self, dut, cfg, orbit_len, seed):
+        self.dut = dut
+        self.cfg = cfg
+        self.orbit_len = orbit_len
+        self.rng = random.Random(seed)
+        self.model = Sequencer(cfg, orbit_len)
+        self.bunch = orbit_len - 3
+        self.xing = 0
+        self.expect_next = None
+        self.status = self.model.status()
+        self.outcomes = []
+        self.counts = dict(NO_EVENTS, fired=0, marked=0)
+        self.new_cfg = None
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.tcd_timing.value = 0
+        dut.csr_cal_start.value = 0
+        dut.csr_cal_stop.value = 0
+        dut.l1b_cal_outcome.value = 0
+        dut.csr_timing_cfg.value = self.orbit_len << 15
+        dut.csr_cal_cfg.value = pack_cfg(self.cfg)
+        Clock(dut.clk, 2, unit="ns").start()
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def cycle(self, timing, start=0, stop=0, outcome=0):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tcd_timing.value = pack(TIMING, timing)
+        dut.csr_cal_start.value = start
+        dut.csr_cal_stop.value = stop
+        dut.l1b_cal_outcome.value = outcome
+        if self.new_cfg is not None:
+            dut.csr_cal_cfg.value = pack_cfg(self.new_cfg)
+            self.new_cfg = None
+        await ReadOnly()
+        return dict(tp_valid=int(dut.tp_valid_o.value), tp_amplitude=int(dut.tp_amplitude_o.value),
+                    tp_mask=int(dut.tp_tower_mask_o.value),
+                    mark=unpack(MARK, int(dut.cal_l1b_mark.value)),
+                    status=unpack(STATUS, int(dut.cal_csr_status.value)),
+                    events=unpack(EVENTS, int(dut.cal_csr_events.value)))
+
+    async def crossing(self, l1a_phase=None, ecr=False, start_phase=None, stop_phase=None):
+        """One crossing of eight cycles as the timing unit broadcasts it, phases 1 to 7 and 0."""
+        model = self.model
+        self.bunch = 0 if self.bunch + 1 >= self.orbit_len else self.bunch + 1
+        self.xing = (self.xing + 1) & 0xFFFF
+        calibration = model.pending is not None and model.pending["xing"] == self.xing
+        record = model.pending
+        l1a_seen = False
+        sync_prior = model.sync_seen
+        for phase in list(range(1, 8)) + [0]:
+            timing = dict(running=1, phase=phase, bunch=self.bunch, xing=self.xing,
+                          xing_start=int(phase == 1), bc0=int(phase == 1 and self.bunch == 0),
+                          ecr=int(phase == 1 and ecr), l1a=int(phase == l1a_phase))
+            start = int(phase == start_phase)
+            stop = int(phase == stop_phase)
+            outcome = 0
+            if self.outcomes and self.outcomes[0][0] <= 0:
+                outcome = 2 | self.outcomes.pop(0)[1]
+            self.outcomes = [(wait - 1, refused) for wait, refused in self.outcomes]
+            seen = await self.cycle(timing, start, stop, outcome)
+
+            # calibration mark in the first two cycles, up to the first L1A
+            mark_expected = calibration and phase in (1, 2) and not l1a_seen
+            assert seen["mark"]["calibration"] == int(mark_expected), \
+                f"mark at xing {self.xing} phase {phase}"
+            if mark_expected:
+                assert (seen["mark"]["step"], seen["mark"]["pulse"], seen["mark"]["amplitude"]) \
+                    == (record["step"], record["pulse"], record["amplitude"])
+                if timing["l1a"]:
+                    l1a_seen = True
+                    self.counts["marked"] += 1
+                    self.outcomes.append((self.rng.randint(3, 20), self.rng.getrandbits(1)))
+
+            # registered results of the decision, seen from phase 4 at the ports
+            events = dict(NO_EVENTS)
+            if phase == 3:
+                pulse, events = self.expect_next
+                assert seen["tp_valid"] == int(pulse is not None), f"test pulse at xing {self.xing}"
+                if pulse is not None:
+                    assert (seen["tp_amplitude"], seen["tp_mask"]) == pulse
+                self.status = model.status()
+            else:
+                assert seen["tp_valid"] == 0
+            expected = {k: v for k, v in events.items() if k not in ("read_out", "refused")}
+            got = {k: v for k, v in seen["events"].items() if k not in ("read_out", "refused")}
+            assert got == expected, f"events at xing {self.xing} phase {phase}: {got} != {expected}"
+            assert seen["status"] == self.status, f"status {seen['status']} != {self.status}"
+            for name in ("fired", "missed", "skipped", "done"):
+                self.counts[name] += seen["events"][name]
+            self.counts["read_out"] += seen["events"]["read_out"]
+            self.counts["refused"] += seen["events"]["refused"]
+
+            # the timing broadcast of this cycle feeds the model
+            if start:
+                model.command = "start"
+                model.sync_seen = False
+            elif stop:
+                model.command = "stop"
+            elif timing["ecr"]:
+                model.sync_seen = True
+            if phase == 2:
+                self.expect_next = model.decide(self.bunch, self.xing, l1a_seen or bool(timing["l1a"]),
+                                                sync_prior)
+
+
+def make_cfg(rng, **fields):
+    cfg = dict(steps=3, loop_enable=0, zs_mode=0, period=1, fire_bunch=60, delay=10)
+    cfg.update(fields)
+    cfg["step"] = [dict(amplitude=rng.getrandbits(12), count=rng.randint(0, 3),
+                        tower_mask=rng.getrandbits(32)) for _ in range(STEPS)]
+    return cfg
+
+
+async def run(bench, crossings, calibration_l1a=0.8, physics_l1a=0.05, starts=(), stops=(),
+              ecrs=()):
+    rng = bench.rng
+    for index in range(crossings):
+        model = bench.model
+        target = model.pending is not None and model.pending["xing"] == ((bench.xing + 1) & 0xFFFF)
+        l1a_phase = None
+        if target and rng.random() < calibration_l1a:
+            l1a_phase = rng.choice([1, 1, 2, 3])
+        elif rng.random() < physics_l1a:
+            l1a_phase = rng.choice([1, 2, 3, 5])
+        await bench.crossing(l1a_phase=l1a_phase, ecr=index in ecrs,
+                             start_phase=5 if index in starts else None,
+                             stop_phase=6 if index in stops else None)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def single_sequence(dut):
+    """Three steps, PERIOD 2, DELAY across BC0, a start armed mid-orbit that waits for the ECR."""
+    rng = random.Random(int(cocotb.RANDOM_SEED))
+    cfg = make_cfg(rng, steps=3, period=2, fire_bunch=60, delay=10)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 20 + 64 * 24, starts=(10,), ecrs=(5, 40))
+    counts = bench.counts
+    expected_pulses = sum(max(cfg["step"][step]["count"], 1) for step in range(3))
+    assert counts["fired"] == expected_pulses and counts["done"] == 1
+    assert counts["missed"] + counts["marked"] == expected_pulses
+    assert counts["read_out"] + counts["refused"] == counts["marked"]
+    assert bench.status["done"] and not bench.status["running"]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def loop_with_stop(dut):
+    """A loop with STEPS and counts of 0, DELAY equal to PERIOD x N, then a stop with a crossing pending."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 1)
+    cfg = make_cfg(rng, steps=0, loop_enable=1, period=1, fire_bunch=5, delay=64)
+    for step in cfg["step"]:
+        step["count"] = 0
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3 + 64 * 8, starts=(0,), ecrs=(1,))
+    assert bench.counts["skipped"] == 0 and bench.status["passes"] >= 5
+    # stop one crossing after a firing, the pending crossing still decides
+    while not bench.status["pending"] or bench.bunch != 5:
+        await run(bench, 1)
+    await run(bench, 1 + 64 + 2, stops=(0,))
+    assert not bench.status["running"] and not bench.status["pending"]
+    fired = bench.counts["fired"]
+    await run(bench, 64 * 2)
+    assert bench.counts["fired"] == fired
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def skipped_firings(dut):
+    """FIRE_BUNCH at and past the orbit length, then a DELAY longer than PERIOD x N."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 2)
+    cfg = make_cfg(rng, steps=8, loop_enable=1, period=1, fire_bunch=64, delay=10)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3 + 64 * 4, starts=(0,), ecrs=(1,))
+    assert bench.counts["fired"] == 0 and bench.counts["skipped"] >= 3
+    assert bench.status["step"] == 0 and bench.status["pulse"] == 0
+
+    # a new start with DELAY 100 skips every other firing orbit
+    cfg["fire_bunch"] = 20
+    cfg["delay"] = 100
+    bench.new_cfg = cfg
+    skipped = bench.counts["skipped"]
+    await run(bench, 64 * 8, starts=(0,), ecrs=(2,))
+    assert bench.counts["fired"] >= 3 and bench.counts["skipped"] > skipped
