@@ -22,7 +22,7 @@ module gt_cal
 );
 
   localparam int unsigned StepCountW = CAL_STEP_W + 1;
-  localparam logic [PHASE_W-1:0] DecidePhase = PHASE_W'(2);
+  localparam logic [PHASE_W-1:0] StartPhase = PHASE_W'(1);
 
   typedef enum logic [1:0] {
     COMMAND_NONE  = 2'd0,
@@ -76,6 +76,7 @@ module gt_cal
   logic             [  NUM_TOWERS-1:0] tp_tower_mask_q;
   gt_cal_events_t                      events_q;
 
+  logic                                decide_next_q;
   logic                                decide;
   logic                                command_start;
   logic                                command_stop;
@@ -101,7 +102,18 @@ module gt_cal
   logic             [ CAL_DELAY_W-1:0] delay_less_one;
   logic             [CAL_PERIOD_W-1:0] period_less_one;
 
-  assign decide = tcd_timing.phase == DecidePhase;
+  // The decision cycle is phase 2 of the broadcast. It is taken from a register
+  // of phase 1, and a resync that begins a crossing there cancels it, which
+  // keeps the phase compare off the decision path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_next_q <= 1'b0;
+    end else begin
+      decide_next_q <= tcd_timing.phase == StartPhase;
+    end
+  end
+
+  assign decide = decide_next_q && !tcd_timing.xing_start;
 
   // start and stop requests
   always_ff @(posedge clk or negedge rst_n) begin
