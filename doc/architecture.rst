@@ -311,6 +311,76 @@ Output handler
 
 The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
 
+Calibration sequencer
+---------------------
+
+``gt_cal`` is a short pipeline on the timing broadcast. It acts once per crossing, in the cycle in which ``tcd_timing`` shows phase 2, which is phase 3 at the ports because the broadcast runs one cycle behind them. Cycle numbers below count from the strobe ``S`` of a crossing at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Cycle
+     - Broadcast phase
+     - Work
+   * - S + 1
+     - 0
+     - the timing unit takes the strobe and raises the shadow apply of a BC0
+   * - S + 2
+     - 1
+     - new bunch, crossing count and commands in the broadcast, new settings of a BC0 at ``gt_cal``. Registered compares: bunch with 0, bunch with ``FIRE_BUNCH``, ``FIRE_BUNCH`` with ``N``, ``DELAY`` and ``PERIOD`` at most 1, ``DELAY - 1`` and ``PERIOD - 1``, the settings of the current step, the ECR seen before the crossing, and a register of phase 1 that gives the decision cycle. First cycle of the calibration mark
+   * - S + 3
+     - 2
+     - decision: start or stop, the pending calibration crossing, the due firing and the schedule advance. Second cycle of the mark
+   * - S + 4
+     - 3
+     - ``tp_valid_o``, ``tp_amplitude_o``, ``tp_tower_mask_o``, the counter pulses and the status leave their registers
+
+Every decision input is a register or a bit of the broadcast, and each stage holds one compare or one counter. The decision cycle comes from the phase-1 register, cancelled by ``xing_start`` when a resync begins a crossing there, so no phase compare lies on the decision path. The advance compares ``pulse + 1`` with the step's ``COUNT`` from a register that holds ``pulse + 1``, and ``step + 1`` with ``STEPS`` from a 4-bit register that holds ``step + 1``, so neither compare follows an incrementer. A ``COUNT`` of 0 needs no clamp because ``pulse + 1`` is never below 1, and a ``STEPS`` above 8 ends the pass through bit 3 of ``step + 1``. The orbit countdown is loaded with ``PERIOD - 1`` at the first crossing of a firing orbit and counts down at every other bunch-0 crossing. A flag set beside it at zero marks the next bunch-0 crossing as a firing orbit, so the zero compare runs a stage ahead.
+
+The firing loads the test-pulse registers at the decision edge, so the pulse is high in cycle ``S + 4``, phase 4 at the ports. The settings applied at a BC0 reach ``gt_cal`` at ``S + 2``, through the register of ``gt_csr`` that follows the apply, so the compares of that cycle already use them. ``csr_timing_cfg`` must therefore be the copy of the register block, not the copy delayed for the timing unit, or ``N`` applied at a BC0 would reach the compare with ``FIRE_BUNCH`` one crossing late.
+
+The pending record holds the step, the pulse number and the crossing count ``F + DELAY - 1`` of the crossing before the calibration crossing. Its amplitude and mask are those of the port registers, which no other firing can load while a record is pending. The record is compared with the broadcast count in every cycle, and the registered result is high through the crossing before the calibration crossing. The mark is that register gated with ``xing_start`` in the first cycle of the calibration crossing and a register of the first cycle, cleared by an L1A, in the decision cycle. A firing with ``DELAY`` 1 sets the compare register directly, because a resync can begin the next crossing in the cycle after the decision. The calibration crossing is decided in the cycle after its start even when a resync begins a new crossing in that cycle, so a record is always freed.
+
+A start or stop pulse is held in a command register until the next decision. The start pulse also clears the ECR flag, and an ECR or resync broadcast after the pulse sets it. The flag is sampled at each crossing start, so an ECR in the crossing's own first cycle does not count for that crossing. The start crossing must follow the decision that took the start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Registers
+     - Bits
+     - Content
+   * - command, ECR flag and its sample
+     - 4
+     - start or stop waiting for the decision
+   * - stage compares and clamps
+     - 23
+     - bunch, ``FIRE_BUNCH`` and ``N`` compares, ``DELAY - 1``, ``PERIOD - 1``, the two ``at most 1`` bits
+   * - current step
+     - 52
+     - amplitude, count and tower mask of the current step
+   * - run state and firing orbit
+     - 6
+     - decision cycle, armed, running, last firing made, done, firing orbit
+   * - orbit countdown
+     - 9
+     - count and its zero flag
+   * - schedule
+     - 39
+     - step and ``step + 1``, pulse and ``pulse + 1``, pass count
+   * - pending record
+     - 28
+     - pending bit, step, pulse, crossing count before the calibration crossing
+   * - calibration mark
+     - 3
+     - compare result, first-cycle and open-mark registers
+   * - test pulse and counter pulses
+     - 51
+     - ``tp_valid_o``, amplitude, mask and six counter pulses
+
+The unit has 215 flops in the RTL, all with an asynchronous reset. Synthesis of the unit alone keeps 212 of them, because flops with the same input, such as the fired pulse and ``tp_valid_o``, are merged, and gives 1,025 cells. Its layout estimate meets the 2,604 ps clock with 130 ps to spare, with the unit's ports timed as top-level ports. The latest path runs from ``xing_start`` of the broadcast through the decision to the enable of the pass count.
+
 Changes from the plan
 ---------------------
 
