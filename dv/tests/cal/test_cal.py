@@ -315,3 +315,33 @@ async def skipped_firings(dut):
     skipped = bench.counts["skipped"]
     await run(bench, 64 * 8, starts=(0,), ecrs=(2,))
     assert bench.counts["fired"] >= 3 and bench.counts["skipped"] > skipped
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def settings_mid_run(dut):
+    """Settings written between a firing and its calibration crossing, then STEPS and a count lowered."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 3)
+    cfg = make_cfg(rng, steps=4, period=1, fire_bunch=30, delay=40)
+    for step in cfg["step"]:
+        step["count"] = 3
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3 + 64 * 2, starts=(0,), ecrs=(1,))
+    while bench.counts["fired"] < 4 or bench.bunch != 30:
+        await run(bench, 1)
+
+    # the record keeps the amplitude and mask of its firing
+    new_cfg = dict(cfg, step=[dict(step) for step in cfg["step"]])
+    new_cfg["step"][bench.model.step]["amplitude"] ^= 0xFFF
+    new_cfg["step"][bench.model.pending["step"]]["amplitude"] ^= 0x5A5
+    new_cfg["delay"] = 7
+    bench.cfg = bench.model.cfg = bench.new_cfg = new_cfg
+    await run(bench, 64 * 2)
+
+    # a pulse count and STEPS below the position end the step and the pass at the next firing
+    lowered = dict(new_cfg, steps=1, step=[dict(step, count=1) for step in new_cfg["step"]])
+    bench.cfg = bench.model.cfg = bench.new_cfg = lowered
+    fired = bench.counts["fired"]
+    await run(bench, 64 * 3)
+    assert bench.counts["fired"] == fired + 1 and bench.counts["done"] == 1
+    assert bench.status["step"] == 0 and bench.status["pulse"] == 0 and bench.status["done"]
