@@ -89,8 +89,23 @@ Proofs
      - ``gt_clu`` at full size, with 16-bit energies
      - unbounded
      - None. Every input is free, including the settings, the crossing tags, the valid bits and the primitives.
+   * - ``cal_record``
+     - At most one calibration crossing is pending. A missed pulse or a marked L1A comes only with a pending record, and the pending status agrees with the firings not yet decided. The mark is raised only in the crossing ``F + DELAY`` of its firing, in the first cycle of that crossing or its decision cycle, and never after the crossing's first L1A.
+     - ``gt_tcd`` and ``gt_cal`` at full size
+     - unbounded
+     - Settings change only in the cycle after an apply. Start and stop never come together.
+   * - ``cal_pulse``
+     - ``tp_valid_o`` lasts one cycle and rises only in the cycle after the decision of a crossing whose bunch equals ``FIRE_BUNCH``, in a firing orbit, at most once in it, while running after a start, a later ECR or resync and a later bunch-0 crossing, and never once a stop has taken effect.
+     - as ``cal_record``
+     - unbounded
+     - as ``cal_record``
+   * - ``cal_counters``
+     - The fired, skipped, missed and done pulses come at most once per crossing each, and a firing is never both fired and skipped.
+     - as ``cal_record``
+     - unbounded
+     - as ``cal_record``
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound), ``gt_tcd_chk`` and ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers). ``l1b_m31`` compares a mutant with the product and has no counterpart in simulation.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). ``l1b_m31`` compares a mutant with the product and has no counterpart in simulation.
 
 Flags before the broadcast
 --------------------------
@@ -120,6 +135,7 @@ What the proofs leave out
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
 * ``l1b_flags`` and ``l1b_m31`` reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
 * ``clu_cand`` checks that a listed candidate carries the word that stage 5 formed for its tower and the fine-grain bit held for the last stage, not how the energy, core, isolation and error bits are formed, nor that the fine-grain bits belong to the same crossing. The trigger tests and the checker cover those.
+* The calibration proofs take the outcome from the latency buffer as a free input and do not check the read-out and refused pulses, the amplitude and mask of a firing or the order of steps and pulses. The unit test checks those against its model. Their model of the start requires the start crossing to follow the decision that took the start, as the RTL does.
 
 Results
 -------
@@ -131,3 +147,5 @@ All proofs pass and every cover run reaches its cases. The whole run took 3 to 5
 ``clu_cand`` and its cover run were added later and run on their own with ``make formal ONLY=clu_cand,clu_cand_cover``, two at a time. The proof took 66 s and the cover run 34 s, which reached its four cases (eight candidates, a seed with an equal neighbour after it, tower 31 listed last, and consecutive crossings under a threshold loaded at BC0) in 9 steps. On copies of the RTL, a bounded check of 10 steps fails for a local maximum that lets the later of two equal neighbours win, for a position one too high for tower 31, and for a fine-grain bit that is not cleared in unused positions.
 
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.
+
+``cal_record``, ``cal_pulse``, ``cal_counters`` and ``cal_cover`` were added later and run on their own with ``make formal ONLY=cal_*``. Each took 1 to 3 s. The first two are k-induction over 12 steps with lemmas that tie the harness to the unit: the firings not yet decided against the pending bit, the harness's calibration crossing against the record, the look-ahead compare and the mark registers, the orbit countdown and firing-orbit flag, the command register against the start and stop pulses, and the timing unit before its first strobe. ``cal_counters`` is proved by PDR. The cover run reached a firing, a calibration L1A, a missed pulse, a skipped firing and the end of a sequence in 7 to 9 steps. On copies of the RTL, ``cal_record`` fails for a firing that ignores a pending record, and ``cal_pulse`` fails for a firing in the decision that takes a stop and for an orbit countdown that ends one orbit early.
