@@ -157,7 +157,8 @@ module gt_cal_fv
         seq_q <= (timing.ecr || timing.resync) ? SEQ_ORBIT : SEQ_SYNC;
       end else if (seq_q == SEQ_SYNC && (timing.ecr || timing.resync)) begin
         seq_q <= SEQ_ORBIT;
-      end else if (seq_q == SEQ_ORBIT && sync_before_q && armed_at_decision_q && timing.phase == DecidePhase
+      end else if (seq_q == SEQ_ORBIT && sync_before_q && armed_at_decision_q
+                   && timing.phase == DecidePhase
                    && timing.bunch == '0) begin
         seq_q <= SEQ_LIVE;
       end
@@ -340,7 +341,8 @@ module gt_cal_fv
         assert (outstanding_q >= 2'(events.missed));
         assert (outstanding_in <= 2'd1);
         assert (outstanding_in >= 2'(marked_l1a));
-        assert (outstanding_now == 2'(status.pending) || (status.pending && (marked_q || marked_l1a)));
+        assert (outstanding_now == 2'(status.pending)
+                || (status.pending && (marked_q || marked_l1a)));
         // the mark only with a record, in its calibration crossing, up to the first L1A
         assert (!mark.calibration || (status.pending && outstanding_in == 2'd1));
         assert (!mark.calibration || timing.xing == before_now + 1'b1);

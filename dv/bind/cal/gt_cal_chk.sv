@@ -84,7 +84,8 @@ module gt_cal_chk
         seq_q <= sync ? SEQ_ORBIT : SEQ_SYNC;
       end else if (seq_q == SEQ_SYNC && sync) begin
         seq_q <= SEQ_ORBIT;
-      end else if (seq_q == SEQ_ORBIT && sync_before_q && armed_at_decision_q && decide && tcd_timing.bunch == '0) begin
+      end else if (seq_q == SEQ_ORBIT && sync_before_q && armed_at_decision_q && decide
+                   && tcd_timing.bunch == '0) begin
         seq_q <= SEQ_LIVE;
       end
       // the start crossing comes after the decision that took the start
