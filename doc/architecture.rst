@@ -170,6 +170,13 @@ The inputs of the event builder come from registers of the sending units, except
 
 The event builder keeps one channel-timing bit per slot, set from the broadcast when ``TIME_CFG.MODE`` is not 0 and written on the same edge at which the readout inputs open the slot. Every close of the slot therefore comes after it. A builder copies the bit with the link results when it starts the slot. With the bit set, the block header and the eight tower words are followed by the eight timing words, taken from the late masks of the link results, and the block length counts them. The lead words are 9 words without timing and 17 with it. Both end one word into a beat, and the timing words add exactly two beats. A block that starts on an odd beat holds the tail beat of the block before it in front of its lead words, and the row accumulator is three rows (24 words) deep to take the 21 words of that case. The filter reads the bit of the slot as it decides and queues it with the decision. The slot can be released and opened again before its fragment is sent, so the output handler takes the bit from the decision queue and never from the slot.
 
+Calibration events
+~~~~~~~~~~~~~~~~~~
+
+The calibration sequencer marks the cycles in which the timing broadcast belongs to a pending calibration crossing, and an L1A in a marked cycle is a calibration event. The latency buffer copies the mark (``gt_cal_mark_t``, the calibration bit with the step, pulse and amplitude of the firing) into the waiting L1A and from there into its L1A FIFO entry. The mark of every other L1A is zero, and lost and flushed descriptors never carry one. The slot table holds a calibration bit per slot. When a calibration slot is broadcast, ``CAL_CFG.ZS_MODE`` takes the place of ``ZS_CFG.MODE`` and the channel-timing mode is 0, both chosen in the cycle that fires the broadcast, so the readout inputs treat the slot as any other. In the cycle after a marked L1A the latency buffer pulses its outcome to the sequencer, refused when the event is empty or lost.
+
+The event builder keeps a calibration bit per slot beside the timing bit, written from the same broadcast. The filter clears the reject of a calibration event and forms its status bits as usual. The output handler sets header status bit 12 from the descriptor mark in normal and empty fragments and places the calibration word in word 3 of flag-block beat 1. Because a calibration slot has timing off, its fragment carries version 1.
+
 Channel timing in the readout inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -306,7 +313,7 @@ The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 
 
 Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
 
-An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
+An L1A FIFO entry is a ``gt_frag_desc_t`` of 806 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits, the calibration mark 24 and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
 
 Output handler
 ~~~~~~~~~~~~~~

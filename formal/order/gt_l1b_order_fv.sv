@@ -28,6 +28,8 @@ module gt_l1b_order_fv
     // slot ring
     input logic                              slots_free,
     input logic             [    SLOT_W-1:0] slot,
+    // calibration crossing
+    input gt_cal_mark_t                      cal_mark,
     // output handler
     input logic                              desc_pop,
     // choice of the tracked L1A
@@ -103,40 +105,45 @@ module gt_l1b_order_fv
       .lbuf_events_lookup_new  (lookup_new)
   );
 
-  logic                                 slots_flush;
-  logic                                 slots_alloc;
-  logic           [   EVENT_W-1:0]      slots_event_number;
-  logic                                 flags_valid;
-  logic           [    SLOT_W-1:0]      flags_slot;
-  logic           [NUM_TOWERS-1:0][1:0] flags;
-  logic                                 runs_flush;
-  logic                                 runs_close;
-  logic                                 runs_append;
-  logic           [   EVENT_W-1:0]      runs_event_number;
-  logic                                 runs_consume;
-  logic                                 runs_consume_own;
-  logic           [   EVENT_W-1:0]      runs_consume_number;
-  logic                                 runs_valid;
-  logic                                 runs_flushed;
-  logic                                 runs_renumbered;
-  logic           [   EVENT_W-1:0]      runs_first;
-  logic                                 runs_merge;
-  gt_frag_desc_t                        desc;
-  logic                                 desc_valid;
-  gt_l1b_events_t                       csr_events;
-  logic           [   EVENT_W-1:0]      next_event;
+  logic                                  slots_flush;
+  logic                                  slots_alloc;
+  logic            [   EVENT_W-1:0]      slots_event_number;
+  logic                                  flags_valid;
+  logic            [    SLOT_W-1:0]      flags_slot;
+  logic            [NUM_TOWERS-1:0][1:0] flags;
+  logic                                  runs_flush;
+  logic                                  runs_close;
+  logic                                  runs_append;
+  logic            [   EVENT_W-1:0]      runs_event_number;
+  logic                                  runs_consume;
+  logic                                  runs_consume_own;
+  logic            [   EVENT_W-1:0]      runs_consume_number;
+  logic                                  runs_valid;
+  logic                                  runs_flushed;
+  logic                                  runs_renumbered;
+  logic            [   EVENT_W-1:0]      runs_first;
+  logic                                  runs_merge;
+  logic                                  slots_calibration;
+  gt_cal_outcome_t                       cal_outcome;
+  gt_frag_desc_t                         desc;
+  logic                                  desc_valid;
+  gt_l1b_events_t                        csr_events;
+  logic            [   EVENT_W-1:0]      next_event;
 
   gt_l1b_events u_events (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .tcd_timing                (timing),
       .tcd_throttle              (throttle),
+      .cal_l1b_mark              (cal_mark),
+      .l1b_cal_outcome           (cal_outcome),
       .lbuf_events_lookup        (lookup),
       .lbuf_events_lookup_valid  (lookup_valid),
       .lbuf_events_lookup_new    (lookup_new),
       .events_slots_flush        (slots_flush),
       .events_slots_alloc        (slots_alloc),
       .events_slots_event_number (slots_event_number),
+      .events_slots_calibration  (slots_calibration),
       .slots_events_free         (slots_free),
       .slots_events_slot         (slot),
       .events_slots_flags_valid  (flags_valid),
@@ -389,9 +396,26 @@ module gt_l1b_order_fv
     end
   end
 
+  // calibration outcome, one pulse for each marked L1A, refused unless normal
+  logic marked_q;
+  logic marked_normal_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_q        <= 1'b0;
+      marked_normal_q <= 1'b0;
+    end else begin
+      marked_q        <= l1a && cal_mark.calibration;
+      marked_normal_q <= l1a && cal_mark.calibration && !loses && normal;
+    end
+  end
+
   if (CHECK == 1) begin : g_classes
     always @(posedge clk) begin
       if (rst_n) begin
+        assert (cal_outcome.valid == marked_q);
+        assert (cal_outcome.refused == (marked_q && !marked_normal_q));
+        assert (slots_calibration == cal_mark.calibration);
         // an L1A is lost exactly when the L1A FIFO is full or an earlier one was lost
         assert (!l1a_q || lost == may_lose_q);
         assert (l1a_q || !lost);

@@ -26,6 +26,8 @@ module gt_l1b_flags_fv
     input logic                                sums_valid,
     input gt_srflags_t                         srflags,
     input logic                                srflags_valid,
+    // calibration crossing
+    input gt_cal_mark_t                        cal_mark,
     // event builder
     input logic                                release_slot,
     input logic                                desc_pop
@@ -80,11 +82,15 @@ module gt_l1b_flags_fv
   gt_l1b_events_t                    csr_events;
   logic           [     EVENT_W-1:0] next_event;
 
+  gt_cal_outcome_t cal_outcome;
+
   gt_l1b u_l1b (
       .clk                 (clk),
       .rst_n               (rst_n),
       .tcd_timing          (timing),
       .tcd_throttle        (throttle),
+      .cal_l1b_mark        (cal_mark),
+      .l1b_cal_outcome     (cal_outcome),
       .csr_readout_cfg     (readout_cfg),
       .csr_inject          (inject),
       .l1b_csr_inject_done (inject_done),

@@ -20,6 +20,7 @@ module gt_l1b_m31_fv
     input logic                                sums_valid,
     input gt_srflags_t                         srflags,
     input logic                                srflags_valid,
+    input gt_cal_mark_t                        cal_mark,
     input logic                                release_slot,
     input logic                                desc_pop
 );
@@ -46,6 +47,7 @@ module gt_l1b_m31_fv
       .sums_valid   (sums_valid),
       .srflags      (srflags),
       .srflags_valid(srflags_valid),
+      .cal_mark     (cal_mark),
       .release_slot (release_slot),
       .desc_pop     (desc_pop)
   );
@@ -69,6 +71,7 @@ module gt_l1b_m31_fv
       .events_slots_flush       (u_product.u_l1b.events_slots_flush),
       .events_slots_alloc       (u_product.u_l1b.events_slots_alloc),
       .events_slots_event_number(u_product.u_l1b.events_slots_event_number),
+      .events_slots_calibration (u_product.u_l1b.events_slots_calibration),
       .slots_events_free        (free),
       .slots_events_slot        (slot),
       .events_slots_flags_valid (u_product.u_l1b.events_slots_flags_valid),

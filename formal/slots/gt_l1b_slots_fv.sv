@@ -12,6 +12,7 @@ module gt_l1b_slots_fv
     // latency buffer side
     input logic                                  alloc,
     input logic            [   EVENT_W-1:0]      event_number,
+    input logic                                  calibration,
     input logic                                  flags_valid,
     input logic            [    SLOT_W-1:0]      flags_slot,
     input logic            [NUM_TOWERS-1:0][1:0] flags,
@@ -50,6 +51,7 @@ module gt_l1b_slots_fv
       .events_slots_flush       (resync),
       .events_slots_alloc       (alloc),
       .events_slots_event_number(event_number),
+      .events_slots_calibration (calibration),
       .slots_events_free        (free),
       .slots_events_slot        (slot),
       .events_slots_flags_valid (flags_valid),
@@ -84,6 +86,8 @@ module gt_l1b_slots_fv
   // one tracked slot and the event that holds it
   logic [SLOT_W-1:0] tracked_q;
   logic [EVENT_W-1:0] tracked_event_q;
+  logic tracked_cal_q;
+  gt_readout_cfg_t cfg_q;
   logic [NUM_TOWERS-1:0][1:0] tracked_flags_q;
 
   always_ff @(posedge clk) tracked_q <= tracked_q;
@@ -169,7 +173,9 @@ module gt_l1b_slots_fv
   always_ff @(posedge clk) begin
     if (alloc && alloc_slot == tracked_q) begin
       tracked_event_q <= event_number;
+      tracked_cal_q   <= calibration;
     end
+    cfg_q <= readout_cfg;
     if (flags_valid && flags_slot == tracked_q) begin
       tracked_flags_q <= flags;
     end
@@ -186,6 +192,12 @@ module gt_l1b_slots_fv
       assert (!bcast_valid || bcast.slot == head_q + SLOT_W'(sent_count_q));
       assert (!(bcast_valid && bcast.slot == tracked_q)
               || (bcast.event_number == tracked_event_q && bcast.flag == tracked_flags_q));
+      // a calibration slot opens with its own suppression mode and no channel timing
+      assert (!(bcast_valid && bcast.slot == tracked_q) || bcast.calibration == tracked_cal_q);
+      assert (!bcast_valid || bcast.zs_mode == (bcast.calibration ? cfg_q.cal_zs_mode
+                                                                   : cfg_q.zs_mode));
+      assert (!bcast_valid || bcast.time_cfg.mode == (bcast.calibration ? TIME_OFF
+                                                                        : cfg_q.time_cfg.mode));
       // time-out once, of a broadcast slot
       assert (!timeout || (sent_q[timeout_slot] && !timed_q[timeout_slot]));
     end
@@ -227,6 +239,7 @@ module gt_l1b_slots_fv
         assert (!flagged_q[index] || held_q[index]);
       end
       assert (!held_q[tracked_q] || u_slots.table_q[tracked_q].event_number == tracked_event_q);
+      assert (!held_q[tracked_q] || u_slots.table_q[tracked_q].calibration == tracked_cal_q);
       assert (!flagged_q[tracked_q] || u_slots.table_q[tracked_q].flag == tracked_flags_q);
       assert (!(bcast_valid && bcast.slot == tracked_q) || held_q[tracked_q]);
     end

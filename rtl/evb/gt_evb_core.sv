@@ -68,6 +68,7 @@ module gt_evb_core
   logic         [   BLOCK_PTR_W:0]                   occupancy_q;
 
   logic         [   NUM_SLOTS-1:0]                   slot_timing_q;
+  logic         [   NUM_SLOTS-1:0]                   slot_calibration_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // only the resync strobe of the timing is used here
@@ -86,15 +87,17 @@ module gt_evb_core
     end
   end
 
-  // Channel timing of each slot, written on the edge at which the readout
-  // inputs open the slot, so no close of the slot can come before it. The
-  // decision queue carries the bit on to the output handler, which may send
-  // the fragment after the slot is released and reused.
+  // Channel timing and calibration of each slot, written on the edge at which
+  // the readout inputs open the slot, so no close of the slot can come before
+  // them. The decision queue carries the timing bit on to the output handler,
+  // which may send the fragment after the slot is released and reused.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_timing_q <= '0;
+      slot_timing_q      <= '0;
+      slot_calibration_q <= '0;
     end else if (l1b_rin_bcast_valid) begin
-      slot_timing_q[l1b_rin_bcast.slot] <= l1b_rin_bcast.time_cfg.mode != TIME_OFF;
+      slot_timing_q[l1b_rin_bcast.slot]      <= l1b_rin_bcast.time_cfg.mode != TIME_OFF;
+      slot_calibration_q[l1b_rin_bcast.slot] <= l1b_rin_bcast.calibration;
     end
   end
 
@@ -130,6 +133,7 @@ module gt_evb_core
       .slots_filter_part       (slots_filter_part),
       .slots_filter_incomplete (slots_filter_incomplete),
       .bcast_filter_timing     (slot_timing_q),
+      .bcast_filter_calibration(slot_calibration_q),
       .filter_slots_decide     (filter_slots_decide),
       .filter_slots_slot       (filter_slots_slot),
       .filter_slots_reject     (filter_slots_reject),

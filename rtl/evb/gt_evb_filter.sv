@@ -13,6 +13,8 @@ module gt_evb_filter
     input  logic                               slots_filter_incomplete,
     // channel timing of each slot, as broadcast
     input  logic            [   NUM_SLOTS-1:0] bcast_filter_timing,
+    // calibration events, which are never rejected
+    input  logic            [   NUM_SLOTS-1:0] bcast_filter_calibration,
     // decision back to the slot table
     output logic                               filter_slots_decide,
     output logic            [      SLOT_W-1:0] filter_slots_slot,
@@ -103,6 +105,7 @@ module gt_evb_filter
   logic                                                   above_min;
   logic                                                   above_max;
   logic                                                   in_window;
+  logic                                                   reject_s6;
 
   // stage 7, decision
   logic                                                   valid_s7;
@@ -240,11 +243,15 @@ module gt_evb_filter
   assign above_max = energy > window_s6.maximum;
   assign in_window = above_min && !above_max;
 
+  // a calibration event is never rejected
+  assign reject_s6 = window_s6.enable && !incomplete_s6 && !in_window
+      && !bcast_filter_calibration[slot_s6];
+
   always_ff @(posedge clk) begin
     if (valid_s6) begin
       slot_s7                  <= slot_s6;
       verdict_s7.timing        <= bcast_filter_timing[slot_s6];
-      verdict_s7.reject        <= window_s6.enable && !incomplete_s6 && !in_window;
+      verdict_s7.reject        <= reject_s6;
       verdict_s7.incomplete    <= incomplete_s6;
       verdict_s7.filter_enable <= window_s6.enable;
       verdict_s7.above_min     <= above_min;

@@ -36,6 +36,8 @@ module gt_evb_out
   localparam logic [SECTION_INDEX_W-1:0] LastFlagBeat = SECTION_INDEX_W'(FLAG_BEATS - 1);
   localparam logic [SECTION_INDEX_W-1:0] LastCandBeat = SECTION_INDEX_W'(CAND_BEATS - 1);
   localparam int unsigned SumW = FRAG_LEN_W;
+  localparam int unsigned CalPulseLsb = 16;
+  localparam int unsigned CalStepLsb = CalPulseLsb + CAL_PULSE_W;
 
   typedef logic [BEAT_WORDS-1:0][WORD_W-1:0] words_t;
 
@@ -85,6 +87,7 @@ module gt_evb_out
   words_t trigger_beat;
   words_t flag_beat;
   words_t cand_beat;
+  logic [WORD_W-1:0] cal_word;
 
   logic seq_stream_valid;
   gt_evb_out_beat_t seq_stream_beat;
@@ -108,8 +111,7 @@ module gt_evb_out
     tcd_timing.l1a,
     tcd_timing.ecr,
     desc_q.event_type,
-    desc_q.slot,
-    desc_q.cal
+    desc_q.slot
   };
 
   assign resync = tcd_timing.resync;
@@ -142,6 +144,7 @@ module gt_evb_out
     record_status.cand_single     = desc_q.record.cand_single;
     record_status.cand_bad        = desc_q.record.cand_bad;
     record_status.renumbered      = desc_q.renumbered;
+    record_status.calibration     = desc_q.cal.calibration;
     decision_status.filter_enable = build_out_decision.filter_enable;
     decision_status.above_min     = build_out_decision.above_min;
     decision_status.above_max     = build_out_decision.above_max;
@@ -155,6 +158,7 @@ module gt_evb_out
       record_status.cand_single = l1b_evb_desc.record.cand_single;
       record_status.cand_bad    = l1b_evb_desc.record.cand_bad;
       record_status.renumbered  = l1b_evb_desc.renumbered;
+      record_status.calibration = l1b_evb_desc.cal.calibration;
     end
   end
 
@@ -212,6 +216,15 @@ module gt_evb_out
     end
   end
 
+  // Calibration word of flag-block beat 1. The latency buffer zeroes the mark
+  // of every other event, so it needs no select here.
+  always_comb begin
+    cal_word = '0;
+    cal_word[CalStepLsb+:CAL_STEP_W] = desc_q.cal.word.step;
+    cal_word[CalPulseLsb+:CAL_PULSE_W] = desc_q.cal.word.pulse;
+    cal_word[CAL_AMP_W-1:0] = desc_q.cal.word.amplitude;
+  end
+
   // trigger, flag and candidate blocks
   always_comb begin
     trigger_beat = '0;
@@ -247,6 +260,7 @@ module gt_evb_out
       flag_beat[0] = WORD_W'(energy_q);
       flag_beat[1] = counts_q;
       flag_beat[2] = WORD_W'(desc_q.record.halo_missing);
+      flag_beat[3] = cal_word;
     end
   end
 

@@ -32,7 +32,8 @@ package gt_evb_out_pkg;
   } gt_evb_out_beat_t;
 
   typedef struct packed {
-    logic [3:0] zero;
+    logic [2:0] zero;
+    logic       calibration;
     logic       cand_bad;
     logic       cand_single;
     logic       renumbered;

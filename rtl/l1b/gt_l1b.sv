@@ -6,6 +6,9 @@ module gt_l1b
     input  logic                               rst_n,
     input  gt_timing_t                         tcd_timing,
     input  gt_throttle_e                       tcd_throttle,
+    // calibration crossing, and the outcome of its L1A
+    input  gt_cal_mark_t                       cal_l1b_mark,
+    output gt_cal_outcome_t                    l1b_cal_outcome,
     input  gt_readout_cfg_t                    csr_readout_cfg,
     input  gt_inject_t                         csr_inject,
     output logic                               l1b_csr_inject_done,
@@ -46,6 +49,7 @@ module gt_l1b
   logic events_slots_flush;
   logic events_slots_alloc;
   logic [EVENT_W-1:0] events_slots_event_number;
+  logic events_slots_calibration;
   logic slots_events_free;
   logic [SLOT_W-1:0] slots_events_slot;
   logic events_slots_flags_valid;
@@ -90,12 +94,15 @@ module gt_l1b
       .rst_n                     (rst_n),
       .tcd_timing                (tcd_timing),
       .tcd_throttle              (tcd_throttle),
+      .cal_l1b_mark              (cal_l1b_mark),
+      .l1b_cal_outcome           (l1b_cal_outcome),
       .lbuf_events_lookup        (lbuf_events_lookup),
       .lbuf_events_lookup_valid  (lbuf_events_lookup_valid),
       .lbuf_events_lookup_new    (lbuf_events_lookup_new),
       .events_slots_flush        (events_slots_flush),
       .events_slots_alloc        (events_slots_alloc),
       .events_slots_event_number (events_slots_event_number),
+      .events_slots_calibration  (events_slots_calibration),
       .slots_events_free         (slots_events_free),
       .slots_events_slot         (slots_events_slot),
       .events_slots_flags_valid  (events_slots_flags_valid),
@@ -148,6 +155,7 @@ module gt_l1b
       .events_slots_flush       (events_slots_flush),
       .events_slots_alloc       (events_slots_alloc),
       .events_slots_event_number(events_slots_event_number),
+      .events_slots_calibration (events_slots_calibration),
       .slots_events_free        (slots_events_free),
       .slots_events_slot        (slots_events_slot),
       .events_slots_flags_valid (events_slots_flags_valid),

@@ -2,45 +2,49 @@ module gt_l1b_events
   import gt_pkg::*;
   import gt_l1b_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  gt_timing_t                             tcd_timing,
-    input  gt_throttle_e                           tcd_throttle,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  gt_timing_t                              tcd_timing,
+    input  gt_throttle_e                            tcd_throttle,
+    // calibration crossing, and the outcome of its L1A
+    input  gt_cal_mark_t                            cal_l1b_mark,
+    output gt_cal_outcome_t                         l1b_cal_outcome,
     // decoded record of the crossing in progress
-    input  gt_l1b_lookup_t                         lbuf_events_lookup,
-    input  logic                                   lbuf_events_lookup_valid,
-    input  logic                                   lbuf_events_lookup_new,
+    input  gt_l1b_lookup_t                          lbuf_events_lookup,
+    input  logic                                    lbuf_events_lookup_valid,
+    input  logic                                    lbuf_events_lookup_new,
     // slot ring
-    output logic                                   events_slots_flush,
-    output logic                                   events_slots_alloc,
-    output logic           [     EVENT_W-1:0]      events_slots_event_number,
-    input  logic                                   slots_events_free,
-    input  logic           [      SLOT_W-1:0]      slots_events_slot,
-    output logic                                   events_slots_flags_valid,
-    output logic           [      SLOT_W-1:0]      events_slots_flags_slot,
-    output logic           [  NUM_TOWERS-1:0][1:0] events_slots_flags,
+    output logic                                    events_slots_flush,
+    output logic                                    events_slots_alloc,
+    output logic            [     EVENT_W-1:0]      events_slots_event_number,
+    output logic                                    events_slots_calibration,
+    input  logic                                    slots_events_free,
+    input  logic            [      SLOT_W-1:0]      slots_events_slot,
+    output logic                                    events_slots_flags_valid,
+    output logic            [      SLOT_W-1:0]      events_slots_flags_slot,
+    output logic            [  NUM_TOWERS-1:0][1:0] events_slots_flags,
     // run queue
-    output logic                                   events_runs_flush,
-    output logic                                   events_runs_close,
-    output logic                                   events_runs_append,
-    output logic           [     EVENT_W-1:0]      events_runs_event_number,
-    output logic                                   events_runs_consume,
-    output logic                                   events_runs_consume_own,
-    output logic           [     EVENT_W-1:0]      events_runs_consume_number,
-    input  logic                                   runs_events_valid,
-    input  logic                                   runs_events_flushed,
-    input  logic                                   runs_events_renumbered,
-    input  logic           [     EVENT_W-1:0]      runs_events_first,
-    input  logic                                   runs_events_merge,
+    output logic                                    events_runs_flush,
+    output logic                                    events_runs_close,
+    output logic                                    events_runs_append,
+    output logic            [     EVENT_W-1:0]      events_runs_event_number,
+    output logic                                    events_runs_consume,
+    output logic                                    events_runs_consume_own,
+    output logic            [     EVENT_W-1:0]      events_runs_consume_number,
+    input  logic                                    runs_events_valid,
+    input  logic                                    runs_events_flushed,
+    input  logic                                    runs_events_renumbered,
+    input  logic            [     EVENT_W-1:0]      runs_events_first,
+    input  logic                                    runs_events_merge,
     // descriptors in output order
-    output gt_frag_desc_t                          l1b_evb_desc,
-    output logic                                   l1b_evb_desc_valid,
-    input  logic                                   evb_l1b_desc_pop,
+    output gt_frag_desc_t                           l1b_evb_desc,
+    output logic                                    l1b_evb_desc_valid,
+    input  logic                                    evb_l1b_desc_pop,
     // throttle and counters
-    output logic           [L1A_FIFO_PTR_W:0]      l1b_tcd_fifo_count,
-    output logic                                   l1b_tcd_lost,
-    output gt_l1b_events_t                         l1b_csr_events,
-    output logic           [     EVENT_W-1:0]      l1b_csr_next_event
+    output logic            [L1A_FIFO_PTR_W:0]      l1b_tcd_fifo_count,
+    output logic                                    l1b_tcd_lost,
+    output gt_l1b_events_t                          l1b_csr_events,
+    output logic            [     EVENT_W-1:0]      l1b_csr_next_event
 );
 
   localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
@@ -64,6 +68,7 @@ module gt_l1b_events
   logic l1a_lost;
   logic l1a_normal;
   logic l1a_accept;
+  gt_cal_mark_t l1a_cal;
 
   // L1A FIFO
   logic [L1A_FIFO_PTR_W-1:0] write_ptr_q;
@@ -131,6 +136,7 @@ module gt_l1b_events
   assign l1a_lost = l1a && ((lost_q && !flush) || fifo_full || pending_full);
   assign l1a_accept = l1a && !l1a_lost;
   assign l1a_normal = l1a_accept && throttle_open && slots_events_free;
+  assign l1a_cal = cal_l1b_mark.calibration ? cal_l1b_mark : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +158,7 @@ module gt_l1b_events
   assign events_slots_flush = flush;
   assign events_slots_alloc = l1a_normal;
   assign events_slots_event_number = l1a_number;
+  assign events_slots_calibration = cal_l1b_mark.calibration;
 
   // run queue, every L1A in output order
   assign events_runs_flush = flush;
@@ -220,7 +227,8 @@ module gt_l1b_events
           event_number: l1a_number,
           bunch: tcd_timing.bunch,
           orbit: tcd_timing.orbit,
-          slot: l1a_normal ? slots_events_slot : '0
+          slot: l1a_normal ? slots_events_slot : '0,
+          cal: l1a_cal
       };
     end
   end
@@ -248,6 +256,7 @@ module gt_l1b_events
     commit_desc.bunch        = pending_head.bunch;
     commit_desc.orbit        = pending_head.orbit;
     commit_desc.slot         = pending_head.slot;
+    commit_desc.cal          = pending_head.cal;
     commit_desc.record       = commit_lookup.record;
   end
 
@@ -392,6 +401,16 @@ module gt_l1b_events
             WORD_COUNT_W'(commit && commit_lookup.cand_status.stale)
         );
       end
+    end
+  end
+
+  // A marked L1A is refused when it becomes an empty or a lost event.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1b_cal_outcome <= '0;
+    end else begin
+      l1b_cal_outcome.valid   <= l1a && cal_l1b_mark.calibration;
+      l1b_cal_outcome.refused <= l1a && cal_l1b_mark.calibration && !l1a_normal;
     end
   end
 

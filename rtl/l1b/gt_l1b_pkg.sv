@@ -107,6 +107,7 @@ package gt_l1b_pkg;
     logic [BUNCH_W-1:0] bunch;
     logic [ORBIT_W-1:0] orbit;
     logic [SLOT_W-1:0]  slot;
+    gt_cal_mark_t       cal;
   } gt_l1b_pending_t;
 
   // central slot table entry
@@ -114,6 +115,7 @@ package gt_l1b_pkg;
     logic [EVENT_W-1:0]         event_number;
     logic [BUNCH_W-1:0]         bunch;
     logic [XING_W-1:0]          xing;
+    logic                       calibration;
     logic [NUM_TOWERS-1:0][1:0] flag;
   } gt_l1b_slot_t;
 

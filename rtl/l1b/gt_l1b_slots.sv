@@ -10,6 +10,7 @@ module gt_l1b_slots
     input  logic                                  events_slots_flush,
     input  logic                                  events_slots_alloc,
     input  logic            [   EVENT_W-1:0]      events_slots_event_number,
+    input  logic                                  events_slots_calibration,
     output logic                                  slots_events_free,
     output logic            [    SLOT_W-1:0]      slots_events_slot,
     // flags of the decoded record
@@ -42,6 +43,9 @@ module gt_l1b_slots
   logic [TIMEOUT_W-1:0] timeout_limit;
   logic [NUM_SLOTS-1:0] timeout_due_q;
   logic timeout_fire;
+  logic bcast_calibration;
+  logic [1:0] bcast_zs_mode;
+  gt_time_cfg_t bcast_time_cfg;
 
   logic unused_inputs;
   logic [SLOT_W-1:0] head_after_flush;
@@ -60,8 +64,7 @@ module gt_l1b_slots
     csr_readout_cfg.filter_min,
     csr_readout_cfg.filter_max,
     csr_readout_cfg.filter_pedestal,
-    csr_readout_cfg.filter_thr_loss,
-    csr_readout_cfg.cal_zs_mode
+    csr_readout_cfg.filter_thr_loss
   };
 
   assign release_slot = evb_l1b_release && !events_slots_flush && (open_count_q != '0);
@@ -151,10 +154,22 @@ module gt_l1b_slots
         table_q[slot].event_number <= events_slots_event_number;
         table_q[slot].bunch        <= tcd_timing.bunch;
         table_q[slot].xing         <= tcd_timing.xing;
+        table_q[slot].calibration  <= events_slots_calibration;
       end
       if (events_slots_flags_valid && (events_slots_flags_slot == SLOT_W'(slot))) begin
         table_q[slot].flag <= events_slots_flags;
       end
+    end
+  end
+
+  // calibration events take their own suppression mode and no channel timing
+  assign bcast_calibration = table_q[bcast_slot].calibration;
+  assign bcast_zs_mode = bcast_calibration ? csr_readout_cfg.cal_zs_mode : csr_readout_cfg.zs_mode;
+
+  always_comb begin
+    bcast_time_cfg = csr_readout_cfg.time_cfg;
+    if (bcast_calibration) begin
+      bcast_time_cfg.mode = TIME_OFF;
     end
   end
 
@@ -175,11 +190,11 @@ module gt_l1b_slots
       l1b_rin_bcast.event_number <= table_q[bcast_slot].event_number;
       l1b_rin_bcast.bunch        <= table_q[bcast_slot].bunch;
       l1b_rin_bcast.flag         <= table_q[bcast_slot].flag;
-      l1b_rin_bcast.zs_mode      <= csr_readout_cfg.zs_mode;
+      l1b_rin_bcast.zs_mode      <= bcast_zs_mode;
       l1b_rin_bcast.zs_normal    <= csr_readout_cfg.zs_normal;
       l1b_rin_bcast.zs_minimal   <= csr_readout_cfg.zs_minimal;
-      l1b_rin_bcast.time_cfg     <= csr_readout_cfg.time_cfg;
-      l1b_rin_bcast.calibration  <= 1'b0;
+      l1b_rin_bcast.time_cfg     <= bcast_time_cfg;
+      l1b_rin_bcast.calibration  <= bcast_calibration;
     end
     if (timeout_fire) begin
       l1b_rin_timeout_slot <= timeout_slot;

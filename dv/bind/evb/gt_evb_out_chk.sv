@@ -65,6 +65,7 @@ module gt_evb_out_chk
   logic [NUM_BUILDERS-1:0] block_header_due_q;
   logic [NUM_BUILDERS-1:0][7:0] block_len_q;
   logic [CAND_COUNT_W-1:0] cand_count_q;
+  gt_cal_mark_t cal_q;
   gt_candidate_t [MAX_CANDIDATES-1:0] cand_q;
   logic body_beat;
 
@@ -151,7 +152,7 @@ module gt_evb_out_chk
 
   header_version_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frag_start |-> words[1][24:12] == '0 && words[3][31:28] == '0)
+      frag_start |-> words[1][24:12] == '0 && words[3][31:29] == '0)
   else
     $error(
         "header word 1 %08x or status %04x malformed", $sampled(words[1]), $sampled(words[3][31:16])
@@ -178,6 +179,20 @@ module gt_evb_out_chk
       |-> words[3][StatusLsb+10+:2] == {l1b_evb_desc.record.cand_bad,
                                        l1b_evb_desc.record.cand_single})
   else $error("candidate status differs from the record");
+
+  // calibration mark in normal and empty headers, none in the others
+  cal_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop && !resync |-> words[3][StatusLsb+12] ==
+      ((header_type == EVENT_NORMAL || header_type == EVENT_EMPTY)
+      && l1b_evb_desc.cal.calibration))
+  else $error("calibration status bit differs from the descriptor");
+
+  cal_never_rejected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop && !resync && l1b_evb_desc.cal.calibration |->
+      header_type != EVENT_REJECTED)
+  else $error("calibration event rejected");
 
   trailer_format_a :
   assert property (@(posedge clk) disable iff (!rst_n) trailer_new |->
@@ -224,6 +239,7 @@ module gt_evb_out_chk
     if (evb_l1b_desc_pop) begin
       cand_count_q <= l1b_evb_desc.record.cand_count;
       cand_q       <= l1b_evb_desc.record.cand;
+      cal_q        <= l1b_evb_desc.cal;
     end
   end
 
@@ -236,6 +252,13 @@ module gt_evb_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) body_beat
       && count_q == CandBeat + 1'b1 |-> m_axis_tdata == cand_q)
   else $error("candidate positions %032x differ from the record", $sampled(m_axis_tdata));
+
+  // calibration word in word 3 of flag-block beat 1, zero for other events
+  cal_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n) body_beat
+      && count_q == CandBeat - 1'b1 |-> words[3] == (cal_q.calibration ?
+      {5'b0, cal_q.word.step, cal_q.word.pulse, 4'b0, cal_q.word.amplitude} : '0))
+  else $error("calibration word %08x", $sampled(words[3]));
 
   first_block_a :
   assert property (@(posedge clk) disable iff (!rst_n) body_beat && count_q == FirstBlockBeat |->

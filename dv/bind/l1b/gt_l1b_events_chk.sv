@@ -2,28 +2,30 @@ module gt_l1b_events_chk
   import gt_pkg::*;
   import gt_l1b_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             flush,
-    input logic                             ecr,
-    input gt_throttle_e                     throttle,
-    input logic                             slots_free,
-    input logic                             slots_alloc,
-    input logic                             l1a,
-    input logic                             l1a_accept,
-    input logic                             l1a_lost,
-    input logic          [L1A_FIFO_PTR_W:0] fifo_count,
-    input logic                             fifo_pop,
-    input logic                             fetch,
-    input logic                             commit,
-    input logic          [ PENDING_PTR_W:0] pending_count,
-    input logic                             runs_valid,
-    input logic          [     EVENT_W-1:0] runs_first,
-    input logic                             runs_renumbered,
-    input logic                             head_valid,
-    input gt_frag_desc_t                    desc,
-    input logic                             desc_valid,
-    input logic                             desc_pop
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               flush,
+    input logic                               ecr,
+    input gt_throttle_e                       throttle,
+    input logic                               slots_free,
+    input logic                               slots_alloc,
+    input logic                               l1a,
+    input logic                               l1a_accept,
+    input logic                               l1a_lost,
+    input logic            [L1A_FIFO_PTR_W:0] fifo_count,
+    input logic                               fifo_pop,
+    input logic                               fetch,
+    input logic                               commit,
+    input logic            [ PENDING_PTR_W:0] pending_count,
+    input logic                               runs_valid,
+    input logic            [     EVENT_W-1:0] runs_first,
+    input logic                               runs_renumbered,
+    input gt_cal_mark_t                       cal_mark,
+    input gt_cal_outcome_t                    cal_outcome,
+    input logic                               head_valid,
+    input gt_frag_desc_t                      desc,
+    input logic                               desc_valid,
+    input logic                               desc_pop
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -162,6 +164,7 @@ module gt_l1b_events_chk
 
   logic [EVENT_W-1:0] expected_number_q[2**RingW];
   gt_event_type_e expected_type_q[2**RingW];
+  gt_cal_mark_t expected_cal_q[2**RingW];
   logic [RingW-1:0] expected_head_q;
   logic [RingW-1:0] expected_tail_q;
   logic [RingW-1:0] flushed_ahead_q;
@@ -215,6 +218,7 @@ module gt_l1b_events_chk
     if (l1a) begin
       expected_number_q[expected_tail_q] <= next_number;
       expected_type_q[expected_tail_q]   <= expected_type;
+      expected_cal_q[expected_tail_q]    <= cal_mark.calibration ? cal_mark : '0;
     end
   end
 
@@ -241,6 +245,33 @@ module gt_l1b_events_chk
         expected_number_q[expected_head_q]
     );
 
+  // The calibration mark of a marked L1A reaches its descriptor when it keeps
+  // an L1A FIFO entry. Lost and flushed descriptors carry none.
+  descriptor_cal_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> desc.cal == ((head_type == EVENT_NORMAL || head_type == EVENT_EMPTY) ?
+      expected_cal_q[expected_head_q] : '0))
+  else $error("descriptor calibration mark %06x", desc.cal);
+
+  // one outcome for each marked L1A, refused unless the event is normal
+  cal_outcome_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1a && cal_mark.calibration |=> cal_outcome.valid
+      && cal_outcome.refused == !$past(
+      slots_alloc
+  ))
+  else $error("marked L1A without its outcome");
+
+  cal_outcome_marked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && cal_outcome.valid |-> $past(
+      l1a && cal_mark.calibration
+  ))
+  else $error("calibration outcome without a marked L1A");
+
+  cal_outcome_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_outcome.refused |-> cal_outcome.valid)
+  else $error("refused without a valid outcome");
+
   expected_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) expected_tail_q - expected_head_q != '1)
   else $error("checker ring of expected descriptors overflows");
@@ -266,6 +297,8 @@ bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
     .runs_valid     (runs_events_valid),
     .runs_first     (runs_events_first),
     .runs_renumbered(runs_events_renumbered),
+    .cal_mark       (cal_l1b_mark),
+    .cal_outcome    (l1b_cal_outcome),
     .head_valid     (head_valid),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),

@@ -7,6 +7,7 @@ module gt_l1b_slots_chk
     input logic                          alloc,
     input logic            [ SLOT_W-1:0] alloc_slot,
     input logic            [EVENT_W-1:0] alloc_event,
+    input logic                          alloc_calibration,
     input logic                          free,
     input logic                          release_request,
     input logic            [ SLOT_W-1:0] head,
@@ -108,6 +109,7 @@ module gt_l1b_slots_chk
   logic [SLOT_W:0] ring_count_q;
   logic [SLOT_W:0] ring_sent_q;
   logic [NUM_SLOTS-1:0][EVENT_W-1:0] ring_event_q;
+  logic [NUM_SLOTS-1:0] ring_calibration_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +130,7 @@ module gt_l1b_slots_chk
   always_ff @(posedge clk) begin
     if (alloc) begin
       ring_event_q[alloc_slot] <= alloc_event;
+      ring_calibration_q[alloc_slot] <= alloc_calibration;
     end
   end
 
@@ -151,10 +154,18 @@ module gt_l1b_slots_chk
       bcast_out_valid && !flush |-> bcast_out_event == ring_event_q[bcast_out_slot])
   else $error("slot %0d broadcast with another event", bcast_out_slot);
 
-  // settings of the cycle that fired the broadcast
+  // Settings of the cycle that fired the broadcast. A calibration slot takes
+  // the calibration suppression mode and has channel timing off.
+  gt_time_cfg_t cal_time_cfg;
+
+  always_comb begin
+    cal_time_cfg = readout_cfg.time_cfg;
+    cal_time_cfg.mode = TIME_OFF;
+  end
+
   bcast_settings_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q && bcast_out_valid |-> bcast_out.zs_mode == $past(
+      started_q && bcast_out_valid && !bcast_out.calibration |-> bcast_out.zs_mode == $past(
       readout_cfg.zs_mode
   ) && bcast_out.zs_normal == $past(
       readout_cfg.zs_normal
@@ -164,6 +175,24 @@ module gt_l1b_slots_chk
       readout_cfg.time_cfg
   ))
   else $error("slot %0d broadcast with settings other than the active ones", bcast_out_slot);
+
+  bcast_cal_settings_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && bcast_out_valid && bcast_out.calibration |-> bcast_out.zs_mode == $past(
+      readout_cfg.cal_zs_mode
+  ) && bcast_out.zs_normal == $past(
+      readout_cfg.zs_normal
+  ) && bcast_out.zs_minimal == $past(
+      readout_cfg.zs_minimal
+  ) && bcast_out.time_cfg == $past(
+      cal_time_cfg
+  ))
+  else $error("calibration slot %0d broadcast with other settings", bcast_out_slot);
+
+  bcast_calibration_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcast_out_valid && !flush |-> bcast_out.calibration == ring_calibration_q[bcast_out_slot])
+  else $error("slot %0d broadcast with another calibration mark", bcast_out_slot);
 
   // Flags committed since each slot was taken. The flags of a normal L1A
   // come in its own crossing and its broadcast waits for a later one, so the
@@ -197,6 +226,7 @@ bind gt_l1b_slots gt_l1b_slots_chk u_gt_l1b_slots_chk (
     .alloc               (events_slots_alloc),
     .alloc_slot          (slots_events_slot),
     .alloc_event         (events_slots_event_number),
+    .alloc_calibration   (events_slots_calibration),
     .free                (slots_events_free),
     .release_request     (evb_l1b_release),
     .head                (head_q),

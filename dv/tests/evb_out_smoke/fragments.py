@@ -97,12 +97,19 @@ def trigger_beats(record):
     ]
 
 
-def flag_beats(record, decision):
+def cal_word(mark):
+    """Calibration word {5'b0, step[2:0], pulse[7:0], 4'b0, amplitude[11:0]}, zero for other events."""
+    if not mark:
+        return 0
+    return mark["step"] << 24 | mark["pulse"] << 16 | mark["amplitude"]
+
+
+def flag_beats(record, decision, mark=None):
     return [
         array_pack(record["flag"] + record["class_code"], 2),
         words_to_beat([decision["energy"],
                        decision["forced_count"] << 16 | decision["other_count"],
-                       record["halo_missing"], 0]),
+                       record["halo_missing"], cal_word(mark)]),
     ]
 
 
@@ -129,18 +136,21 @@ def expected_fragment(desc, decision=None, blocks=None):
     record = desc["record"]
     number = desc["event_number"]
     marked = desc.get("renumbered", 0) << 9
+    mark = desc.get("cal_mark")
+    calibration = int(mark is not None) << 12
     if kind == NORMAL and decision["reject"]:
         status = record_status(record) | decision_status(decision) | marked
         beats = [header_beat(number, REJECTED, desc["bunch"], desc["orbit"], status, 2)]
     elif kind == NORMAL:
-        status = record_status(record) | decision_status(decision) | marked
+        status = record_status(record) | decision_status(decision) | marked | calibration
         data = [beat for block in blocks for beat in block]
         length = 1 + 4 + 2 + 2 + len(data) + 1
         beats = [header_beat(number, NORMAL, desc["bunch"], desc["orbit"], status, length)]
-        beats += trigger_beats(record) + flag_beats(record, decision) + cand_beats(record) + data
+        beats += (trigger_beats(record) + flag_beats(record, decision, mark) + cand_beats(record)
+                  + data)
     elif kind == EMPTY:
         beats = [header_beat(number, EMPTY, desc["bunch"], desc["orbit"],
-                             record_status(record) | marked, 2)]
+                             record_status(record) | marked | calibration, 2)]
     else:
         beats = [header_beat(number, kind, 0, 0, marked, 2)]
     return beats + [trailer_beat(beats)]

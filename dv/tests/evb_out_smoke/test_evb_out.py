@@ -9,13 +9,13 @@ from fragments import (
     BUILDERS, DECISION, EMPTY, FLUSHED, LOST, NORMAL, beat_words, expected_fragment,
     random_block, random_decision, random_record, trailer_beat,
 )
-from packing import DESC, RECORD, TIMING, array_pack
+from packing import CAL_MARK, DESC, RECORD, TIMING, array_pack
 
 EVENT_MASK = (1 << 24) - 1
 
 
 class Event:
-    def __init__(self, rng, number, kind, reject, max_block):
+    def __init__(self, rng, number, kind, reject, max_block, cal_rng=None):
         self.number = number
         self.kind = kind
         self.desc = dict(renumbered=int(rng.random() < 0.2), event_type=kind, event_number=number,
@@ -27,6 +27,13 @@ class Event:
             self.blocks = [random_block(rng, b, rng.randint(1, max_block))
                            for b in range(BUILDERS)]
         self.flush_cycle = None
+        # a calibration mark on some normal and empty events, never on a rejected one, drawn from
+        # its own generator so that the other stimulus stays as it was
+        if cal_rng is not None and kind in (NORMAL, EMPTY) and not reject and cal_rng.random() < 0.3:
+            mark = dict(calibration=1, step=cal_rng.getrandbits(3), pulse=cal_rng.getrandbits(8),
+                        amplitude=cal_rng.getrandbits(12))
+            self.desc["cal_mark"] = mark
+            self.desc["cal"] = CAL_MARK.pack(**mark)
 
     def shown(self, now):
         """The descriptor as the latency buffer shows it in cycle `now`."""
@@ -51,6 +58,7 @@ class Bench:
                  max_block=12, mix=(6, 2, 2, 1), resyncs=()):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.cal_rng = random.Random(seed + 1000)
         self.ready_chance = ready_chance
         self.beat_chance = beat_chance
         self.event_chance = event_chance
@@ -79,7 +87,7 @@ class Bench:
         reject = kind == "reject"
         if reject:
             kind = NORMAL
-        event = Event(self.rng, self.next_number, kind, reject, self.max_block)
+        event = Event(self.rng, self.next_number, kind, reject, self.max_block, self.cal_rng)
         self.next_number = (self.next_number + 1) & EVENT_MASK
         self.pending.append(event)
         self.generated += 1

@@ -42,8 +42,8 @@ class Config:
     time_mode: int = TIME_OFF
 
 
-def decide(links, cfg):
-    """Decision fields as the output handler reads them."""
+def decide(links, cfg, calibration=False):
+    """Decision fields as the output handler reads them. A calibration event is never rejected."""
     ok = [link for link in links if link.status == OK]
     kept = sum(link.kept_sum for link in ok)
     forced = sum(link.forced for link in ok)
@@ -53,7 +53,7 @@ def decide(links, cfg):
     above_max = int(energy > cfg.maximum)
     in_window = int(above_min and not above_max)
     incomplete = int(len(ok) != len(links))
-    reject = int(cfg.enable and not incomplete and not in_window)
+    reject = int(cfg.enable and not incomplete and not in_window and not calibration)
     return dict(reject=reject, incomplete=incomplete, filter_enable=cfg.enable,
                 above_min=above_min, above_max=above_max, in_window=in_window,
                 energy=energy, forced_count=forced, other_count=other)
@@ -153,9 +153,10 @@ def meta_word(link):
     return (link.status << 52) | (link.flag << 50) | (mask << 25) | link.late
 
 
-def bcast_word(slot, time_mode):
-    """gt_slot_bcast_t with the slot and the timing mode set and the rest zero."""
-    return (slot << (SLOT_BCAST_W - 3)) | (time_mode << (TIME_CFG_W - 2 + BCAST_TAIL_W))
+def bcast_word(slot, time_mode, calibration=False):
+    """gt_slot_bcast_t with the slot, the timing mode and the calibration bit set and the rest zero."""
+    return ((slot << (SLOT_BCAST_W - 3)) | (time_mode << (TIME_CFG_W - 2 + BCAST_TAIL_W))
+            | int(calibration))
 
 
 def entry_word(samples):

@@ -31,12 +31,13 @@ def fields(value, width, valid):
 
 
 class Event:
-    def __init__(self, number, slot, links, cfg):
+    def __init__(self, number, slot, links, cfg, calibration=False):
         self.number = number
         self.slot = slot
         self.links = links
+        self.calibration = calibration
         self.timing = cfg.time_mode != TIME_OFF
-        self.decision = decide(links, cfg)
+        self.decision = decide(links, cfg, calibration)
         self.blocks = [block_beats(b, links, self.timing) for b in range(BUILDERS)]
 
 
@@ -71,6 +72,7 @@ class Bench:
         self.link_free = [0] * LINKS
         self.bcasts = deque()
         self.timed = 0
+        self.calibrations = 0
         self.expect_decisions = deque()
         self.expect_blocks = [deque() for _ in range(BUILDERS)]
         self.current = [None] * BUILDERS
@@ -94,15 +96,16 @@ class Bench:
     def free(self):
         return self.count < SLOTS
 
-    def add_event(self, links, spread=40, early=(), soonest=2):
+    def add_event(self, links, spread=40, early=(), soonest=2, calibration=False):
         slot = (self.head + self.count) % SLOTS
         self.count += 1
-        event = Event(self.events_made, slot, links, self.cfg)
+        event = Event(self.events_made, slot, links, self.cfg, calibration)
         self.events_made += 1
         self.slots[slot] = event
         self.slot_changed = True
         # the slot is broadcast no later than the cycle of its first close
-        self.bcasts.append(bcast_word(slot, self.cfg.time_mode))
+        self.bcasts.append(bcast_word(slot, self.cfg.time_mode, calibration))
+        self.calibrations += int(calibration)
         bcast_cycle = self.cycle + len(self.bcasts) - 1
         self.timed += int(event.timing)
         self.expect_decisions.append(event)
@@ -334,7 +337,11 @@ class Bench:
                 if "time_modes" in kwargs:
                     self.cfg.time_mode = self.rng.choice(kwargs["time_modes"])
                 timing = self.cfg.time_mode != TIME_OFF
-                self.add_event(random_event(self.rng, style, bad, timing), early=early)
+                calibration = False
+                if "cal_rate" in kwargs:
+                    calibration = self.rng.random() < kwargs["cal_rate"]
+                self.add_event(random_event(self.rng, style, bad, timing), early=early,
+                               calibration=calibration)
                 made += 1
                 wait = self.rng.randint(*gap)
             wait -= 1
@@ -419,6 +426,21 @@ async def reject_under_backpressure(dut):
     bench.frozen = False
     await bench.drain()
     assert bench.blocks_done == 0 and bench.decided == 20
+
+
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def calibration_never_rejected(dut):
+    """A window that nothing passes rejects every complete event but the calibration ones."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 2)
+    await bench.start()
+    bench.set_config(Config(enable=1, minimum=(1 << 28) - 2, maximum=(1 << 28) - 1))
+    await bench.traffic(40, gap=(0, 40), bad_rate=0.0, cal_rate=0.4)
+    await bench.drain()
+    assert bench.releases == 40 and bench.decided == 40
+    published = bench.blocks_done // BUILDERS
+    dut._log.info(f"{bench.calibrations} calibration events, {published} published")
+    assert 5 < bench.calibrations < 35, "too few calibration or physics events to be a test"
+    assert published == bench.calibrations
 
 
 async def fill_block_fifo(dut, seed, time_mode):

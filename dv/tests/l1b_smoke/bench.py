@@ -6,10 +6,10 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from packing import DESC, RECORD, TIMING, array_pack
+from packing import CAL_MARK, DESC, RECORD, TIMING, array_pack
 from structs import (
     BCAST, BUSY, CANDS, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
-    READOUT_CFG, READY, SRFLAGS, SUMS, TIME_SETTINGS, TOWERS, WARNING,
+    READOUT_CFG, READY, SRFLAGS, SUMS, TIME_SETTINGS, TIME_SETTINGS_OFF, TOWERS, WARNING,
 )
 
 ORBIT_LEN = 64
@@ -34,6 +34,11 @@ class Bench:
         self.timeout_field = timeout
         self.zs = zs
         self.commands = {}
+        # calibration crossings, marked in the cycle of their strobe: (step, pulse, amplitude)
+        self.cal_marks = {}
+        self.cal_zs_mode = 0
+        self.outcomes_due = {}
+        self.outcomes = []
         self.throttle = {}
         self.injects = {}
         self.skip = set()
@@ -67,6 +72,8 @@ class Bench:
         self.append_due = None
         self.full_cycles = 0
         self.popped = []
+        self.popped_entries = []
+        self.cal_bcasts = 0
         self.marked = []
         self.bcasts = 0
         self.timeouts = 0
@@ -80,9 +87,11 @@ class Bench:
         dut.rst_n.value = 0
         dut.tcd_timing.value = 0
         dut.tcd_throttle.value = READY
+        dut.cal_l1b_mark.value = 0
         dut.csr_readout_cfg.value = READOUT_CFG.pack(
             latency=self.latency, zs_mode=self.zs[0], zs_normal=self.zs[1],
-            zs_minimal=self.zs[2], timeout=self.timeout_field, time_cfg=TIME_SETTINGS)
+            zs_minimal=self.zs[2], timeout=self.timeout_field, time_cfg=TIME_SETTINGS,
+            cal_zs_mode=self.cal_zs_mode)
         dut.csr_inject.value = 0
         for name in ("tpg_l1b", "tet_l1b", "srp_l1b", "clu_l1b"):
             getattr(dut, name + "_valid").value = 0
@@ -265,7 +274,10 @@ class Bench:
         number = self.next_event
         self.next_event = (number + 1) & EVENT_MASK
         self.append_due = number
+        cal = self.cal_marks.get(self.xing)
         if self.lost or self.fifo_count == FIFO_DEPTH:
+            if cal is not None:
+                self.outcomes_due[self.cycle + 1] = True
             self.expected.append(dict(type=LOST, number=number))
             self.counts["lost"] += 1
             self.counts["tcd_lost"] += 1
@@ -276,11 +288,15 @@ class Bench:
         entry = dict(type=NORMAL if normal else EMPTY, number=number,
                      bunch=self.xing % ORBIT_LEN, orbit=self.xing // ORBIT_LEN, xing=self.xing,
                      slot=0)
+        if cal is not None:
+            entry["cal"] = dict(calibration=1, step=cal[0], pulse=cal[1], amplitude=cal[2])
+            self.outcomes_due[self.cycle + 1] = not normal
         if normal:
             slot = (self.slot_head + len(self.slots)) % SLOTS
             entry["slot"] = slot
             self.slots.append(dict(slot=slot, number=number, xing=self.xing,
-                                   bunch=self.xing % ORBIT_LEN, broadcast=False))
+                                   bunch=self.xing % ORBIT_LEN, broadcast=False,
+                                   calibration=cal is not None))
         else:
             self.counts["empty"] += 1
         self.fifo_count += 1
@@ -350,10 +366,21 @@ class Bench:
                         flag=self.lookups[due["xing"]]["flag"], zs_mode=self.zs[0],
                         zs_normal=self.zs[1], zs_minimal=self.zs[2], time_cfg=TIME_SETTINGS,
                         calibration=0)
+            if due.get("calibration"):
+                # the calibration mode stands in for the mode, and channel timing is off
+                want.update(zs_mode=self.cal_zs_mode, time_cfg=TIME_SETTINGS_OFF, calibration=1)
+                self.cal_bcasts += 1
             assert got == want, f"cycle {self.cycle}: broadcast {got} != {want}"
             due["broadcast"] = True
             self.bcasts += 1
             self.schedule_release(due)
+
+        outcome = int(dut.l1b_cal_outcome.value)
+        due = self.outcomes_due.pop(self.cycle, None)
+        want = 0 if due is None else 2 | int(due)
+        assert outcome == want, f"cycle {self.cycle}: calibration outcome {outcome:02b}, expected {want:02b}"
+        if due is not None:
+            self.outcomes.append(due)
 
         due = self.timeout_due.pop(self.cycle, None)
         valid = int(dut.l1b_rin_timeout.value)
@@ -396,7 +423,7 @@ class Bench:
             want = dict(renumbered=int(run["renumbered"]), event_type=entry["type"],
                         event_number=entry["number"],
                         bunch=entry["bunch"], orbit=entry["orbit"], slot=entry["slot"],
-                        cal=0, record=lookup["record"])
+                        cal=CAL_MARK.pack(**entry.get("cal", {})), record=lookup["record"])
             if got != want:
                 diff = {k: (hex(got[k]), hex(want[k])) for k in want if got[k] != want[k]}
                 if "record" in diff:
@@ -404,9 +431,11 @@ class Bench:
                     diff["record"] = {k: (hex(g[k]), hex(w[k])) for k in w if g[k] != w[k]}
                 raise AssertionError(f"cycle {self.cycle}: descriptor {diff}")
         else:
-            assert got["bunch"] == 0 and got["orbit"] == 0 and got["record"] == 0, \
+            assert got["bunch"] == 0 and got["orbit"] == 0 and got["record"] == 0 \
+                and got["cal"] == 0, \
                 f"cycle {self.cycle}: lost or flushed descriptor carries data"
         self.popped.append((entry["type"], got["event_number"]))
+        self.popped_entries.append(entry)
 
     # one crossing phase per cycle
 
@@ -422,6 +451,9 @@ class Bench:
         commands = self.commands.get(self.xing, ()) if self.phase == 1 else ()
         throttle = self.throttle.get(self.xing, READY)
         dut.tcd_timing.value = self.timing_word(commands)
+        cal = self.cal_marks.get(self.xing) if self.phase == 1 else None
+        dut.cal_l1b_mark.value = 0 if cal is None else CAL_MARK.pack(
+            calibration=1, step=cal[0], pulse=cal[1], amplitude=cal[2])
         dut.tcd_throttle.value = throttle
         if self.xing >= 0 and self.phase == 1 and self.xing in self.injects:
             self.inject = dict(self.injects[self.xing])

@@ -220,3 +220,32 @@ async def run_queue_limit_joins_newest(dut):
     assert kinds.count(LOST) == 3 and kinds[-3:] == [LOST] * 3, kinds
     assert [number for _, number in bench.popped[-3:]] == [49, 50, 51], bench.popped[-4:]
     assert bench.marked == [0] * 15 + [1] * 52, bench.marked
+
+
+@cocotb.test(timeout_time=360, timeout_unit="us")
+async def calibration_events(dut):
+    """Marked L1As: normal and empty calibration events, a resync in the calibration crossing,
+    a mark without L1A and physics L1As around them."""
+    bench = Bench(dut, seed=21, latency=20, timeout=12)
+    bench.cal_zs_mode = 0
+    for xing in range(30, 200, 5):
+        bench.commands[xing] = {"l1a"}
+    marks = {40: (0, 0, 0x123), 55: (1, 7, 0xFFF), 80: (2, 255, 0x800), 120: (7, 1, 0x001),
+             150: (3, 2, 0x456)}
+    bench.cal_marks.update(marks)
+    # a calibration crossing without an L1A gives no outcome
+    del bench.commands[170]
+    bench.cal_marks[170] = (4, 4, 0x777)
+    for xing in range(118, 124):
+        bench.throttle[xing] = BUSY
+    bench.commands[150] = {"l1a", "resync"}
+    await bench.start()
+    await bench.run(220)
+    await bench.drain()
+    marked = [e for e in bench.popped_entries if "cal" in e]
+    assert [e["xing"] for e in marked] == sorted(marks), marked
+    assert [e["type"] for e in marked] == [NORMAL, NORMAL, NORMAL, EMPTY, NORMAL], marked
+    assert marked[3]["cal"] == dict(calibration=1, step=7, pulse=1, amplitude=0x001)
+    assert next(e for e in marked if e["xing"] == 150)["number"] == 0
+    assert bench.outcomes == [False, False, False, True, False], bench.outcomes
+    assert bench.cal_bcasts == 4, bench.cal_bcasts
