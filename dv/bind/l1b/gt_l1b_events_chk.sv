@@ -2,27 +2,30 @@ module gt_l1b_events_chk
   import gt_pkg::*;
   import gt_l1b_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             flush,
-    input logic                             ecr,
-    input gt_throttle_e                     throttle,
-    input logic                             slots_free,
-    input logic                             slots_alloc,
-    input logic                             l1a,
-    input logic                             l1a_accept,
-    input logic                             l1a_lost,
-    input logic          [L1A_FIFO_PTR_W:0] fifo_count,
-    input logic                             fifo_pop,
-    input logic                             fetch,
-    input logic                             commit,
-    input logic          [ PENDING_PTR_W:0] pending_count,
-    input logic                             runs_valid,
-    input logic          [     EVENT_W-1:0] runs_first,
-    input logic                             runs_renumbered,
-    input gt_frag_desc_t                    desc,
-    input logic                             desc_valid,
-    input logic                             desc_pop
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               flush,
+    input logic                               ecr,
+    input gt_throttle_e                       throttle,
+    input logic                               slots_free,
+    input logic                               slots_alloc,
+    input logic                               l1a,
+    input logic                               l1a_accept,
+    input logic                               l1a_lost,
+    input logic            [L1A_FIFO_PTR_W:0] fifo_count,
+    input logic                               fifo_pop,
+    input logic                               fetch,
+    input logic                               commit,
+    input logic            [ PENDING_PTR_W:0] pending_count,
+    input logic                               runs_valid,
+    input logic            [     EVENT_W-1:0] runs_first,
+    input logic                               runs_renumbered,
+    input gt_cal_mark_t                       cal_mark,
+    input gt_cal_outcome_t                    cal_outcome,
+    input logic                               head_valid,
+    input gt_frag_desc_t                      desc,
+    input logic                               desc_valid,
+    input logic                               desc_pop
 );
 
   // the first edge can come at time zero, before the inputs are driven
@@ -87,8 +90,9 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid)
   else $error("descriptor popped while not valid");
 
-  // A merge may mark the run of the descriptor on show, so the mark alone may
-  // rise before the pop.
+  // The descriptor is the head of the previous cycle. A merge may mark the
+  // run of a shown descriptor, so the mark alone may rise before the pop, and
+  // a resync turns it into a flushed one in the next cycle.
   gt_frag_desc_t desc_unmarked;
 
   always_comb begin
@@ -98,10 +102,23 @@ module gt_l1b_events_chk
 
   desc_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && !desc_pop |=> flush || (desc_valid && $stable(
+      desc_valid && !desc_pop && !flush |=> desc_valid && $stable(
       desc_unmarked
-  )))
+  ))
   else $error("descriptor changed before its pop");
+
+  desc_flushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_pop && flush |=> desc_valid && desc.event_type == EVENT_FLUSHED)
+  else $error("descriptor not flushed after a resync");
+
+  desc_head_shown_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> head_valid)
+  else $error("registered descriptor no longer at the head");
+
+  desc_gone_after_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |=> !desc_valid)
+  else $error("popped descriptor still shown");
 
   // a bad candidate part reaches the fragment as count 0 and zero positions
   desc_cand_bad_zero_a :
@@ -124,24 +141,30 @@ module gt_l1b_events_chk
 
   desc_renumbered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid |-> desc.renumbered == runs_renumbered)
+      started_q && desc_valid |-> desc.renumbered == $past(
+      runs_renumbered
+  ))
   else $error("descriptor and run queue disagree on the renumbered mark");
 
   fifo_number_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && !runs_renumbered
+      started_q && desc_valid && !desc.renumbered
       && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY)
-      |-> desc.event_number == runs_first)
+      |-> desc.event_number == $past(
+      runs_first
+  ))
   else $error("L1A FIFO head and run queue disagree on the event number");
 
   // Every L1A gives exactly one descriptor, in order, with its own number
   // since the last resync or ECR. The expected descriptors wait in L1A order
-  // in a ring, and a resync turns every pending one into a flushed one.
+  // in a ring, and a resync turns every pending one into a flushed one. A pop
+  // in the resync cycle takes the descriptor shown before the resync.
   localparam int unsigned RingW = 12;
   localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
 
   logic [EVENT_W-1:0] expected_number_q[2**RingW];
   gt_event_type_e expected_type_q[2**RingW];
+  gt_cal_mark_t expected_cal_q[2**RingW];
   logic [RingW-1:0] expected_head_q;
   logic [RingW-1:0] expected_tail_q;
   logic [RingW-1:0] flushed_ahead_q;
@@ -170,7 +193,7 @@ module gt_l1b_events_chk
   assign normal_expected = !lost_expected && slots_free
       && (flush || throttle == THROTTLE_READY || throttle == THROTTLE_WARNING);
   assign expected_type = lost_expected ? EVENT_LOST : normal_expected ? EVENT_NORMAL : EVENT_EMPTY;
-  assign head_type = (flushed_ahead != '0) ? EVENT_FLUSHED : expected_type_q[expected_head_q];
+  assign head_type = (flushed_ahead_q != '0) ? EVENT_FLUSHED : expected_type_q[expected_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +210,7 @@ module gt_l1b_events_chk
       next_number_q <= l1a ? next_number + 1'b1 : next_number;
       lost_state_q <= lost_state || (l1a && lost_expected);
       entries_q       <= entries + FifoCountW'(l1a && !lost_expected)
-          - FifoCountW'(pop && (head_type == EVENT_NORMAL || head_type == EVENT_EMPTY));
+          - FifoCountW'(pop && !flush && (head_type == EVENT_NORMAL || head_type == EVENT_EMPTY));
     end
   end
 
@@ -195,6 +218,7 @@ module gt_l1b_events_chk
     if (l1a) begin
       expected_number_q[expected_tail_q] <= next_number;
       expected_type_q[expected_tail_q]   <= expected_type;
+      expected_cal_q[expected_tail_q]    <= cal_mark.calibration ? cal_mark : '0;
     end
   end
 
@@ -213,13 +237,40 @@ module gt_l1b_events_chk
 
   descriptor_number_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop && !runs_renumbered |-> desc.event_number == expected_number_q[expected_head_q])
+      pop && !desc.renumbered |-> desc.event_number == expected_number_q[expected_head_q])
   else
     $error(
         "descriptor of event %0d, expected %0d",
         desc.event_number,
         expected_number_q[expected_head_q]
     );
+
+  // The calibration mark of a marked L1A reaches its descriptor when it keeps
+  // an L1A FIFO entry. Lost and flushed descriptors carry none.
+  descriptor_cal_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> desc.cal == ((head_type == EVENT_NORMAL || head_type == EVENT_EMPTY) ?
+      expected_cal_q[expected_head_q] : '0))
+  else $error("descriptor calibration mark %06x", desc.cal);
+
+  // one outcome for each marked L1A, refused unless the event is normal
+  cal_outcome_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1a && cal_mark.calibration |=> cal_outcome.valid
+      && cal_outcome.refused == !$past(
+      slots_alloc
+  ))
+  else $error("marked L1A without its outcome");
+
+  cal_outcome_marked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && cal_outcome.valid |-> $past(
+      l1a && cal_mark.calibration
+  ))
+  else $error("calibration outcome without a marked L1A");
+
+  cal_outcome_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_outcome.refused |-> cal_outcome.valid)
+  else $error("refused without a valid outcome");
 
   expected_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) expected_tail_q - expected_head_q != '1)
@@ -246,6 +297,9 @@ bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
     .runs_valid     (runs_events_valid),
     .runs_first     (runs_events_first),
     .runs_renumbered(runs_events_renumbered),
+    .cal_mark       (cal_l1b_mark),
+    .cal_outcome    (l1b_cal_outcome),
+    .head_valid     (head_valid),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),
     .desc_pop       (evb_l1b_desc_pop)
