@@ -91,3 +91,8 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_timing_cases", "test_timing_cases", seeds=[1, 2], public=["gt_readout_tb"]),
 ]
+
+# a packet cut two words in behind packets whose decisions are in flight
+TESTS += [
+    top("readout_third_packet", "test_third_packet", seeds=[1, 2], public=["gt_readout_tb"]),
+]
