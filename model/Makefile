@@ -5,10 +5,13 @@ LDLIBS ?= -lpthread
 TIME_LIMIT ?= 300
 BUILD ?= build
 
-MODELS := event_protocol event_output event_output_deep
+MODELS := event_protocol event_protocol_deep event_output event_output_deep
+
+# the message model again with a fourth L1A in flight
+$(BUILD)/event_protocol_deep.m: SIZES := HISTORY=4
 
 # the output model again with the run queue of the design, one slot and runs of one L1A
-DEEP_SIZES := SLOTS=1 L1A_DEPTH=16 BUSY_LEVEL=1 RUN_DEPTH=16 RUN_LENGTH=1 LOST_LENGTH=1 PENDING=17
+$(BUILD)/event_output_deep.m: SIZES := SLOTS=1 L1A_DEPTH=16 BUSY_LEVEL=1 RUN_DEPTH=16 RUN_LENGTH=1 LOST_LENGTH=1 PENDING=17
 
 .PHONY: all clean
 .SECONDARY:
@@ -24,11 +27,11 @@ $(BUILD)/%.c: %.m | $(BUILD)
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --deadlock-detection off --output $@ $<
 
-$(BUILD)/event_output_deep.m: event_output.m | $(BUILD)
+$(BUILD)/%_deep.m: %.m | $(BUILD)
 	cp $< $@.part
-	@set -e; for size in $(DEEP_SIZES); do \
+	@set -e; for size in $(SIZES); do \
 	  name=$${size%=*}; \
-	  grep -q "^  $$name: " $@.part || { echo "event_output.m has no constant $$name"; exit 1; }; \
+	  grep -q "^  $$name: " $@.part || { echo "$< has no constant $$name"; exit 1; }; \
 	  sed -i "s/^  $$name: .*/  $$name: $${size#*=};/" $@.part; \
 	done
 	mv $@.part $@

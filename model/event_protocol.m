@@ -4,7 +4,7 @@ const
   SLOTS: 3;
   HISTORY: 3;
   -- packets per link with channel decisions in flight
-  DECIDING: 2;
+  DECIDING: 3;
 
 type
   -- builder b owns link b
@@ -902,4 +902,14 @@ cover "timeout of a filling slot with decisions in flight"
     rin[l].filling & decisions_pending(l, rin[l].target)
     & timeout_position() < ring_count
     & ring_slot(timeout_position()) = rin[l].target
+  endexists;
+
+cover "packet filling behind a bad close while an older packet decides"
+  exists l: link_t do
+    rin[l].filling
+    & exists s: slot_t do exists t: slot_t do
+        ended(slot[s].link[l]) & slot[t].link[l] = LINK_BAD
+        & slot[s].event < slot[t].event
+        & slot[t].event < slot[rin[l].target].event
+      endexists endexists
   endexists;
