@@ -270,7 +270,9 @@ Models
 
 The protocol is checked as two models, because one model of every unit did not finish in five minutes. ``model/event_protocol.m`` is the model of the messages between the slot ring, the readout inputs, the builders, the filter and the output handler. Each step of a unit is one atomic rule, and every interleaving is explored. ``model/event_output.m`` models the L1A FIFO, the decision queue, the run queue and the output handler cycle by cycle, with one rule per clock cycle chosen over every combination of fast command, tready and answer from the slot side.
 
-In the message model the decision pipeline of each readout input is a queue with one entry per packet that has decisions in flight, oldest first. A channel of the filling packet adds an entry unless the newest entry is already that packet's, and the retirement of the oldest entry stands for the retirement of that packet's last decision in flight. Each entry also carries the event of its packet, which the design does not hold, so that a decision landing in the slot of another event is detected.
+In the message model the decision pipeline of each readout input is a queue with one entry per packet that has decisions in flight, oldest first. A channel of the filling packet adds an entry unless the newest entry is already that packet's, and the retirement of the oldest entry stands for the retirement of that packet's last decision in flight. Each entry also carries the event of its packet, which the design does not hold, so that a decision landing in the slot of another event is detected. The queue holds three entries, so a link can have decisions of three packets in flight.
+
+The message model runs at two sizes from one source. ``event_protocol`` has 3 L1As in flight, and ``event_protocol_deep`` has 4, which the make target sets by changing the constant.
 
 The two models meet at the decision queue and the block FIFOs. The message model proves that decisions arrive in event order, that blocks are published only for passed events and in event order, and that every normal event is eventually decided and has its blocks complete. The output model assumes exactly this of the slot side. Channel timing only delays the close of a slot on a link, so it does not change what the output model assumes, and the output model was not changed for it.
 
@@ -281,33 +283,41 @@ The output model runs at two sizes. ``event_output`` has several slots, L1A FIFO
 
    * - Size
      - event_protocol
+     - event_protocol_deep
      - event_output
      - event_output_deep
    * - links, each with its own builder
+     - 2
      - 2
      - not modeled
      - not modeled
    * - slots
      - 3
      - 3
+     - 3
      - 1
    * - L1A FIFO entries
+     - not modeled
      - not modeled
      - 4, BUSY from 3
      - 16, BUSY from 1
    * - run queue entries
      - not modeled
+     - not modeled
      - 2
      - 16
    * - L1As in flight
      - 3 with a packet or fragment outstanding
+     - 4 with a packet or fragment outstanding
      - 6 without an accepted fragment header
      - 17 without an accepted fragment header
    * - packets with decisions in flight
-     - 2 per link
+     - 3 per link
+     - 3 per link
      - not modeled
      - not modeled
    * - L1As between two resets of the event number
+     - not modeled, events are matched by identity
      - not modeled, events are matched by identity
      - 3, and 2 more lost
      - 1, and 1 more lost
@@ -324,9 +334,9 @@ The properties checked are the following.
 * The presented beat does not change under backpressure.
 * Nothing deadlocks. In every state that has not drained, a drain step is possible without further fast commands: a packet, a timeout, a channel decision, a filter decision, a block or a fragment in the message model, and a cycle with a ready output and the slot side answering in the output model. In the output model every such cycle also lowers a measure of the outstanding work, so draining always ends. In the message model this follows from the rules and is not checked, because each drain step moves a front end, a link, a decision pipeline, the filter, a builder or the output handler forward and only an L1A, a resync or a channel of a filling packet moves one back.
 
-Cover points show that the message model reaches all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held, a packet in progress into a younger slot, a packet filling while the previous one on its link waits for its decisions, two ended slots on one link, both pipeline entries of a link in use and a timeout of a filling slot with decisions in flight. Both sizes of the output model reach lost, reject, flushed and truncated fragments, a lost fragment after the L1A FIFO has drained, flush runs of two resyncs, a lost L1A after an event-counter reset with the L1A FIFO full, a full run queue with every L1A FIFO entry in use, a merge of flushed runs, a join of the newest unflushed run, a renumbered empty fragment, and renumbered lost and flushed fragments whose numbers are not their own.
+Cover points show that the message model reaches all slots in use, a slot closed good on one link and bad on the other, two waiting blocks, a reject sent while its slot is held, a packet in progress into a younger slot, a packet filling while the previous one on its link waits for its decisions, two ended slots on one link, all three pipeline entries of a link in use, a timeout of a filling slot with decisions in flight, and a packet filling behind a slot that its link closed bad while an older packet of that link still decides. Both sizes of the message model reach every cover point. Both sizes of the output model reach lost, reject, flushed and truncated fragments, a lost fragment after the L1A FIFO has drained, flush runs of two resyncs, a lost L1A after an event-counter reset with the L1A FIFO full, a full run queue with every L1A FIFO entry in use, a merge of flushed runs, a join of the newest unflushed run, a renumbered empty fragment, and renumbered lost and flushed fragments whose numbers are not their own.
 
-Results of ``make model`` on an 8-core machine that other jobs were loading to a load average of about 20:
+Results of ``make model`` on an 8-core machine that other jobs were loading to a load average of about 15:
 
 .. list-table::
    :header-rows: 1
@@ -337,22 +347,27 @@ Results of ``make model`` on an 8-core machine that other jobs were loading to a
      - Run time
      - Result
    * - event_protocol
-     - 273,852
-     - 2,605,446
-     - 8 s
+     - 275,850
+     - 2,624,085
+     - 49 s
+     - no error, every cover point reached
+   * - event_protocol_deep
+     - 1,935,921
+     - 19,979,082
+     - 71 s
      - no error, every cover point reached
    * - event_output
      - 618,073
      - 9,006,886
-     - 14 s
+     - 22 s
      - no error, every cover point reached
    * - event_output_deep
      - 347,598
      - 5,124,168
-     - 35 s
+     - 33 s
      - no error, every cover point reached
 
-The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. It runs event_protocol with 3 L1As in flight. Before an error was made to close its slot at once, a single run with 4 L1As in flight explored 3,548,277 states in 112 s, using 466 s of processor time, with no violation and every cover point reached. That size is not kept in the make target, because another run of it took 568 s at a load average of about 28. For the same reason ``event_output_deep`` keeps runs of one L1A: with runs of two L1As and an L1A FIFO of 2, an earlier version of it had not finished after 4 min at a load average of about 20. A run of event_protocol with 4 L1As in flight and one packet per link with decisions in flight explored 2,539,626 states in 271 s with no violation. It is not much smaller and cannot reach two ended slots on one link, so it is not kept either.
+The make target fails on any violation, on a cover point that is not reached and on a run longer than five minutes. At a load average of about 4, event_protocol takes 5 s and event_protocol_deep 47 s. A run of the message model with 4 slots and 4 L1As in flight explored 5,780,952 states in 422 s at a load average of about 20 with no violation, so that size is not kept. ``event_output_deep`` keeps runs of one L1A, because with runs of two L1As and an L1A FIFO of 2 an earlier version of it had not finished after 4 min at a load average of about 20.
 
 What the models leave out
 -------------------------
@@ -360,8 +375,8 @@ What the models leave out
 * The data. Samples, zero suppression, sums, CRC values and block contents are not modeled. A corrupted event number with a good CRC that matches a younger open slot closes the own slot as missing and fills the younger slot with the wrong data. The protocol stays in step, but the data error is not detected.
 * The event number and bunch of a packet. The message model matches a packet on its event, assuming that no two events in flight share both event number and bunch. In the output model event numbers wrap one above the largest number that an L1A can take (6, and 3 at the deep size), so only the numbers of renumbered fragments ever wrap, as they do at ``2**24`` in the design.
 * The kind of a bad close. Missing, timed-out, CRC and length errors behave the same in the protocol and are modeled as one bad state. Only the per-link status in the block header differs.
-* The channels and the time of the decision pipeline. A packet has any number of channels, and only the retirement of its last decision in flight is a step, because earlier retirements change nothing in the protocol. The bound of 8 cycles is replaced by at most two packets per link with decisions in flight, so the first channel of a third packet waits until the oldest retires. The design can hold decisions of three packets only when the middle one is ended by a header marker a few words after its own header, and that case is left out. The channel buffer, the settings that travel with the broadcast and the late mask are data and are not modeled.
-* Builder timing. Abort and skip are the same step, a builder owns one link, blocks have no length, and a block FIFO never fills, so the stall at 1,024 beats is not modeled. A slot is released in the same step as its last pass or decision.
+* The channels and the time of the decision pipeline. A packet has any number of channels, and only the retirement of its last decision in flight is a step, because earlier retirements change nothing in the protocol. The bound of 8 cycles is replaced by at most three packets per link with decisions in flight, so the first channel of a fourth packet waits until the oldest retires. This takes in the case of the design in which a packet is ended by a header marker a few words after its own header while the packet before it still decides, and also two ended packets on one link, which the design never holds at once. The top-level test ``readout_third_packet`` runs the design's case. The channel buffer, the settings that travel with the broadcast and the late mask are data and are not modeled.
+* Builder timing. Abort and skip are the same step, a builder owns one link, blocks have no length, and a block FIFO never fills, so the stall at 1,024 beats is not modeled. A slot is released in the same step as its last pass or decision. A close reaches its builder and the filter in the step in which the link makes it, so the close path, and two closes of one link a few cycles apart, are not modeled.
 * In the output model, the slot side is reduced to decisions and block completions in event order, and the slots in use are counted from undecided and unfinished passed events. The throttle is BUSY only from the L1A FIFO fill, and FULL from a loss or a full run queue. WARNING, the other occupancies and the hysteresis of the levels are not modeled. A fast command may arrive in any cycle, not only once per crossing, which includes every real timing. A normal fragment has one body beat.
 * The ``RUN_MERGES`` counter and its interrupt, and the window of 8 cycles in which a fragment may or may not carry the mark. The model reads the mark when it selects a fragment, before the L1A of the same cycle, and checks that a fragment without the mark carries its own number.
 * The deep size leaves out runs of more than one L1A, more than one normal event in the L1A FIFO and more than one lost L1A after the first, which the smaller size covers with a run queue of 2.
