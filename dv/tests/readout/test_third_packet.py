@@ -19,7 +19,7 @@ GAPS = {link: max(link - 23, 0) for link in LINKS}
 
 
 def cut_case_packets(source, rng):
-    """Late last channels in every packet, and a late channel 0 in the packet after the cut."""
+    """Late last channels in every packet, and a late channel 0 in the second and in the one after the cut."""
     late_last_packets(source, rng, EVENTS)
     for link in LINKS:
         source.set(SECOND, link, 0, pulse(rng.randint(200, 2000), 2))
@@ -40,8 +40,8 @@ def place(plan, l1a, link, words, free):
 async def cut_behind_two_deciding(dut):
     """Packets back to back from L1As 3 crossings apart, the third cut by the next header two words in while
     the second still decides its late last channel. On links 16 to 31 the second packet is itself cut right
-    after its channel 0, so both cuts come within 8 cycles of the first packet's trailer. Links 24 to 31 wait
-    1 to 8 cycles before the cut packet. Flag mode, then suppress mode."""
+    after its channel 0, and links 24 to 31 wait 1 to 8 cycles before the cut packet, so on links 16 to 23
+    both cuts come within 8 cycles of the first packet's trailer. Flag mode, then suppress mode."""
     for mode, salt in ((FLAG, 301), (SUPPRESS, 302)):
         rng = seeded(run_seed(), salt)
         source = CaseSource()
