@@ -24,7 +24,7 @@ Units
      - flops
    * - gt_bxa
      - 1
-     - capture, 16-crossing rings, delays, bunch check, occupancy histogram, gap detectors, auto-align
+     - capture, 16-crossing rings, delays, bunch check, occupancy histogram with bunch mask, gap detectors, auto-align
      - flops for the rings, one 256 x 256 macro for the histogram
    * - gt_tpg
      - 1
@@ -60,7 +60,7 @@ Units
      - two 256 x 256 macros per builder
    * - gt_csr
      - 1
-     - APB4 registers, staging, active and last-applied copies, parity scrub, counters, spy buffer
+     - APB4 registers, staging, active and last-applied copies, parity scrub, counters, calibration commands and counters, spy buffer
      - two 256 x 128 macros for the spy buffer
 
 Port registers
@@ -71,7 +71,7 @@ The fast-command word, its strobe and the trigger links are registered at the to
 Three behaviours that :doc:`interface` fixes at the ports are kept:
 
 * The trigger output pad is one cycle shorter, so the first output word still leaves 30 cycles after the capture phase at the ports.
-* The timing unit raises the shadow apply in its own strobe cycle of a BC0 in place, which is the cycle after the strobe at the ports. The settings that are read directly rather than through the BC0-tagged crossing (``ORBIT_LEN`` and ``TIMING_CFG`` for the capture and the counters, and ``FORCE_MASK`` at the slot broadcast) reach the units through one more register, so a capture or a slot broadcast that belongs to the apply cycle at the ports still sees the old value.
+* The timing unit raises the shadow apply in its own strobe cycle of a BC0 in place, which is the cycle after the strobe at the ports. The settings that are read directly rather than through the BC0-tagged crossing (``ORBIT_LEN`` and ``TIMING_CFG`` for the capture and the counters, ``HIST_MASK`` for the capture, and ``FORCE_MASK`` at the slot broadcast) reach the units through one more register, so a capture or a slot broadcast that belongs to the apply cycle at the ports still sees the old value.
 * ``throttle_o`` carries the state that the throttle takes at the next edge, so the port still shows the conditions of the previous cycle at the ports.
 
 The halo out words leave 19 cycles after the capture phase at the ports.
@@ -116,6 +116,11 @@ Compression takes five stages: the compare with every segment start and the choi
 gt_ttx takes the newest primitives, sums and candidates at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, five cycles on the primitives and sums and three on the candidates. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 29``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word for word in the same cycles, with its own CRC-16 and under the same lane valid. The candidates of a crossing therefore leave with its primitives and at the same latency.
 
 Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings. The offset and window copies of gt_tet are loaded one stage earlier, as the tagged crossing enters the stage before their use, to keep a select out of the subtract and the compares. The crossing ahead has left the using stage by then, so the effect is the same.
+
+Occupancy histogram
+~~~~~~~~~~~~~~~~~~~
+
+gt_bxa updates the histogram in a pipeline beside the delay rings. The occupancy of every link and the ``HIST_MASK`` settings are taken at ``C``, and the crossing tag at ``C + 1``. The window start is reduced modulo the orbit length by a restoring division with one quotient bit per stage, seven stages for orbit lengths of 64 to 4,096, and the mask start is reduced in the same stages. The window index and the masked bit are formed side by side with one subtract, wrap and compare each, and registered at ``C + 9``. A masked capture enters ``C + 10`` with the occupancy of every link cleared. The RAM is read at ``C + 10`` and written at ``C + 12``, so two captures, which are at least eight cycles apart, never meet on its single port.
 
 Cluster finder
 ~~~~~~~~~~~~~~

@@ -11,5 +11,6 @@
 -F l1b/l1b.f
 -F rin/rin.f
 -F evb/evb.f
+-F cal/cal.f
 -F csr/csr.f
 top/gt_top.sv

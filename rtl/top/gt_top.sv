@@ -84,7 +84,11 @@ module gt_top
     output logic [                        31:0] prdata,
     output logic                                pready,
     output logic                                pslverr,
-    output logic                                irq_o
+    output logic                                irq_o,
+    // test pulse
+    output logic                                tp_valid_o,
+    output logic [               CAL_AMP_W-1:0] tp_amplitude_o,
+    output logic [              NUM_TOWERS-1:0] tp_tower_mask_o
 );
 
   logic                                                          rst_sync_n;
@@ -107,6 +111,10 @@ module gt_top
   gt_throttle_cfg_t                                              csr_throttle_cfg;
   gt_lrx_cfg_t                                                   csr_lrx_cfg;
   gt_bxa_cfg_t                                                   csr_bxa_cfg;
+  gt_bxa_cfg_t                                                   csr_bxa_capture_cfg;
+  logic                                                          csr_hist_mask_enable_q;
+  logic             [       BUNCH_W-1:0]                         csr_hist_mask_start_q;
+  logic             [       BUNCH_W-1:0]                         csr_hist_mask_length_q;
   logic                                                          csr_bxa_hist_start;
   gt_tpg_cfg_t                                                   csr_tpg_cfg;
   gt_tet_cfg_t                                                   csr_tet_cfg;
@@ -115,6 +123,9 @@ module gt_top
   gt_readout_cfg_t                                               csr_readout_cfg;
   logic             [     NUM_LINKS-1:0][CHANNELS_PER_TOWER-1:0] csr_force_mask_q;
   gt_inject_t                                                    csr_inject;
+  gt_cal_cfg_t                                                   csr_cal_cfg;
+  logic                                                          csr_cal_start;
+  logic                                                          csr_cal_stop;
   logic                                                          inject_csr_done;
 
   gt_link_rec_t     [     NUM_LINKS-1:0]                         lrx_bxa_rec;
@@ -162,6 +173,11 @@ module gt_top
   logic                                                          l1b_tcd_runs_full;
   gt_l1b_events_t                                                l1b_csr_events;
   logic             [       EVENT_W-1:0]                         l1b_csr_next_event;
+  gt_cal_outcome_t                                               l1b_cal_outcome;
+
+  gt_cal_mark_t                                                  cal_l1b_mark;
+  gt_cal_status_t                                                cal_csr_status;
+  gt_cal_events_t                                                cal_csr_events;
 
   logic             [     NUM_LINKS-1:0]                         rin_csr_inject_done;
   gt_close_t        [     NUM_LINKS-1:0]                         rin_evb_close;
@@ -222,6 +238,17 @@ module gt_top
   always_ff @(posedge clk) begin
     csr_timing_cfg_q <= csr_timing_cfg;
     csr_force_mask_q <= csr_readout_cfg.force_mask;
+    csr_hist_mask_enable_q <= csr_bxa_cfg.hist_mask_enable;
+    csr_hist_mask_start_q <= csr_bxa_cfg.hist_mask_start;
+    csr_hist_mask_length_q <= csr_bxa_cfg.hist_mask_length;
+  end
+
+  // the histogram mask is taken by the capture, so it is delayed as the timing settings are
+  always_comb begin
+    csr_bxa_capture_cfg = csr_bxa_cfg;
+    csr_bxa_capture_cfg.hist_mask_enable = csr_hist_mask_enable_q;
+    csr_bxa_capture_cfg.hist_mask_start = csr_hist_mask_start_q;
+    csr_bxa_capture_cfg.hist_mask_length = csr_hist_mask_length_q;
   end
 
   // timing and throttle
@@ -273,7 +300,7 @@ module gt_top
       .fc_bxa_strobe      (fc_strobe_q),
       .fc_bxa_cmd         (fc_cmd_q),
       .csr_bxa_timing_cfg (csr_timing_cfg_q),
-      .csr_bxa_cfg        (csr_bxa_cfg),
+      .csr_bxa_cfg        (csr_bxa_capture_cfg),
       .csr_bxa_hist_start (csr_bxa_hist_start),
       .lrx_bxa_rec        (lrx_bxa_rec),
       .lrx_bxa_rec_valid  (lrx_bxa_rec_valid),
@@ -450,7 +477,27 @@ module gt_top
       .l1b_tcd_lost        (l1b_tcd_lost),
       .l1b_tcd_runs_full   (l1b_tcd_runs_full),
       .l1b_csr_events      (l1b_csr_events),
-      .l1b_csr_next_event  (l1b_csr_next_event)
+      .l1b_csr_next_event  (l1b_csr_next_event),
+      .cal_l1b_mark        (cal_l1b_mark),
+      .l1b_cal_outcome     (l1b_cal_outcome)
+  );
+
+  // calibration sequencer and test pulse
+  gt_cal u_cal (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .tcd_timing     (tcd_timing),
+      .csr_timing_cfg (csr_timing_cfg),
+      .csr_cal_cfg    (csr_cal_cfg),
+      .csr_cal_start  (csr_cal_start),
+      .csr_cal_stop   (csr_cal_stop),
+      .l1b_cal_outcome(l1b_cal_outcome),
+      .cal_l1b_mark   (cal_l1b_mark),
+      .cal_csr_status (cal_csr_status),
+      .cal_csr_events (cal_csr_events),
+      .tp_valid_o     (tp_valid_o),
+      .tp_amplitude_o (tp_amplitude_o),
+      .tp_tower_mask_o(tp_tower_mask_o)
   );
 
   // readout inputs
@@ -549,6 +596,9 @@ module gt_top
       .csr_clu_cfg         (csr_clu_cfg),
       .csr_srp_cfg         (csr_srp_cfg),
       .csr_readout_cfg     (csr_readout_cfg),
+      .csr_cal_cfg         (csr_cal_cfg),
+      .csr_cal_start       (csr_cal_start),
+      .csr_cal_stop        (csr_cal_stop),
       .csr_inject          (csr_inject),
       .inject_csr_done     (inject_csr_done),
       .tcd_csr_throttle    (tcd_throttle),
@@ -567,6 +617,8 @@ module gt_top
       .rin_csr_events      (rin_csr_events),
       .evb_csr_reject      (evb_csr_reject),
       .evb_csr_occupancy   (evb_occupancy),
+      .cal_csr_status      (cal_csr_status),
+      .cal_csr_events      (cal_csr_events),
       .axis_csr_tdata      (m_axis_tdata),
       .axis_csr_tlast      (m_axis_tlast),
       .axis_csr_tvalid     (m_axis_tvalid),
