@@ -222,7 +222,8 @@ async def resync_mid_step(dut):
     """A resync between a firing and its calibration crossing in the middle of a step, and an ECR
     likewise later: the schedule and the pending crossing go on unchanged, with 25% backpressure."""
     steps = [Step(0x300, 3, 0x0000_0060), Step(0x500, 1, 0x0600_0000)]
-    case = Case(CalSetup(steps, fire_bunch=FIRE_BUNCH, delay=DELAY))
+    # calibration events suppressed like physics ones, so the first is out before the resync
+    case = Case(CalSetup(steps, fire_bunch=FIRE_BUNCH, delay=DELAY, zs_mode=GLOBAL))
     marks = {}
 
     def breaks(plan, rng):
