@@ -117,10 +117,15 @@ module gt_evb_slots_chk
       tcd_resync |=> hold_valid_q == '0 && add_valid_q == '0)
   else $error("close of a resync cycle kept");
 
-  hold_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(|(rin_evb_close_valid & hold_valid_q & ~drain_pick)))
-  else $error("close with data while the link's previous close waits for its adder");
+  // A close with an error carries no sums and bypasses the hold, so it may
+  // follow a waiting close of its link at once.
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_hold_free
+    hold_free_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rin_evb_close_valid[link] && rin_evb_close[link].status == CLOSE_OK
+          && hold_valid_q[link] && !drain_pick[link]))
+    else $error("close with data while the link's previous close waits for its adder");
+  end
 
   // filter
   decide_in_order_a :
