@@ -551,7 +551,7 @@ All of them are shadowed. The sequencer acts once per crossing, in phase 3 at th
 Start and stop
 ~~~~~~~~~~~~~~
 
-``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe comes after the write has completed, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write. A stop leaves the step, the pulse number and the pass count as they are. A start or stop in the crossing that would end a single sequence ends it without setting ``DONE``.
+``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe at the ports comes in the cycle before the write completes or later, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write. A stop leaves the step, the pulse number and the pass count as they are. A start or stop in the crossing that would end a single sequence ends it without setting ``DONE``.
 
 Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing. A crossing that a resync strobe cuts short before its phase 3 at the ports still decides a pending calibration crossing that it is, but it fires nothing and is not counted as the first crossing of an orbit, so a resync that cuts a crossing of bunch count 0 delays the schedule by an orbit.
 
