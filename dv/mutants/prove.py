@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove the rows of dv/mutants/proven.tsv equivalent with eqy, each on a copy of rtl/."""
+"""Prove the rows of dv/mutants/proven.tsv equivalent with eqy or SymbiYosys, each on a copy of rtl/."""
 
 import argparse
 import os
@@ -30,6 +30,31 @@ def outcome(workdir):
     return "undecided"
 
 
+def sby_status(workdir):
+    words = (workdir / "status").read_text().split() if (workdir / "status").exists() else []
+    return words[0] if words else "ERROR"
+
+
+def prove_sby(proof, folder, timeout):
+    """Result of a miter of the product and the mutant. The prove task is the proof, and the
+    bmc task, run only when it does not pass, tells a counterexample from an undecided one."""
+    start = time.monotonic()
+    for task in ("prove", "bmc"):
+        left = timeout - (time.monotonic() - start)
+        command = ["sby", "-f", "-d", str(folder / task), proof.name, task]
+        with open(folder / f"{task}.log", "w") as log:
+            if left <= 0 or not run_logged(command, proof.parent, log, left):
+                return "undecided, timed out", time.monotonic() - start
+        status = sby_status(folder / task)
+        if status == "ERROR":
+            return "error", time.monotonic() - start
+        if status == "FAIL":
+            return "not equivalent", time.monotonic() - start
+        if task == "prove" and status == "PASS":
+            return "proved", time.monotonic() - start
+    return "undecided", time.monotonic() - start
+
+
 def prove(entry, row, jobs, timeout):
     folder = BUILD / "proofs" / entry["id"]
     shutil.rmtree(folder, ignore_errors=True)
@@ -43,6 +68,10 @@ def prove(entry, row, jobs, timeout):
     index, lines = apply_fault(folder / "gate" / row["file"], row)
     if index is None:
         return unplaced(lines, row)[0], 0.0
+
+    # a SymbiYosys proof writes its own mutated copy from the table
+    if entry["proof"].endswith(".sby"):
+        return prove_sby(ROOT / entry["proof"], folder, timeout)
 
     command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(ROOT / entry["proof"])]
     start = time.monotonic()
