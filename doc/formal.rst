@@ -101,6 +101,8 @@ The proof is by k-induction over 3 steps with lemmas, each proved with the prope
 
 ``l1b_m31`` keeps the product whole and places the mutated ring beside the product's, fed with the same inputs. The mutated module is written by ``formal/slots/mutant_copy.py`` from its row of the mutant table onto a copy in the run folder, as the mutant run applies it, with the module renamed. Since the mutated ring gives the product's outputs in every cycle from the same inputs, a latency buffer built around it sees the same inputs in every cycle as the product, so the two behave alike. The proof uses the lemmas of ``l1b_flags`` and adds the state of the two rings as its own lemmas.
 
+Mutant m52 of the block builder is proved in the same way, by a miter of the product ``gt_evb_build`` and a mutated copy written by the same script. It runs in ``make mutant-proofs`` rather than ``make formal``, and the mutant section of the verification README describes it.
+
 Cluster finder candidates
 -------------------------
 

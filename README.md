@@ -73,7 +73,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | output occupancy, same run | under 512 beats | high-water mark 91 beats, mean normal fragment 57.1 beats with its timing words | same |
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
-| mutants | every row killed or proved equivalent, at most two waived | 50 live rows, 10 drawn from the cluster finder and 10 from the lines changed for channel timing: 42 killed by their tests, 6 proved equivalent, 2 waived (m31, whose equivalence `make formal` proves, and m52, whose changed word never leaves the builder; reasons in `dv/mutants/waivers.tsv`); 2 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
+| mutants | every row killed or proved equivalent, at most two waived | 50 live rows, 10 drawn from the cluster finder and 10 from the lines changed for channel timing: 42 killed by their tests, 7 proved equivalent (six by eqy, m52 by a SymbiYosys miter of the builder's outputs), 1 waived (m31, whose equivalence `make formal` proves, with its reason in `dv/mutants/waivers.tsv`), and 2 rows left the table because their lines are gone. `make mutant-proofs` took 2 min 6 s, 56 s of it for m52 | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 273,852, 618,073 and 347,598 states (protocol with the ended slot and the decision pipeline of channel timing, output, output at 16 runs), no violation, 8 s, 14 s and 35 s | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 13 of 13 proofs pass (12 unbounded, `l1b_order` bounded at 12 cycles), the cluster finder's seed rule and compaction (`clu_cand`) and the landing of channel decisions in `rin_slots` included, and all 10 cover runs reach their cases (6 min 18 s); L1As, resyncs and ECRs may come in any cycle in `l1b_order` and `l1b_classes` | `make formal` |
 | cells and area, full size | (reported) | 1,132,577 cells (239,969 registers), 292,168 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; 975,108 cells and 210,876 registers before channel timing and the registered configuration outputs | `make synth` |
@@ -95,7 +95,6 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
 - The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (3.8 ps in `gt_csr`, 7.0 ps in `gt_rin`, 7.2 ps in `gt_srp`).
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Its cover run reaches a full run queue and a run merge in cycle 19. A deeper bound and an unbounded proof with lemmas on the run queue took longer than the 3 minutes allowed for one proof. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
-- Mutant m52 is waived. It adds a pass to the loop that preloads the lead words of a timed block, which puts an out-of-range read into accumulator word 17, a word that the fill count never lets out of the builder. No test can see it, and `make mutant-proofs` reports the builder not equivalent because its equivalence run pairs the accumulator register by name. An output-only proof of it was not written.
 - The event-slot model runs with 3 L1As in flight and at most two packets per link with channel decisions in flight. A third packet on one link, which a packet cut by a header marker a few words in can bring, is not modeled (doc/event_protocol.rst).
 - Mutant m31 is waived rather than listed as proved. The proof `l1b_m31` (`make formal`) shows it equal to the product, but `make mutant-proofs` runs equivalence configurations only. The guard it changes in `gt_l1b_slots` is kept, and `l1b_flags` proves that it never holds a broadcast back, because a slot's flags are always committed before its broadcast.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
