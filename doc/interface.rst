@@ -572,7 +572,7 @@ Calibration crossings
 
 The calibration crossing of a firing in crossing ``F`` is the crossing with crossing count ``F + DELAY``, counted in crossings and so possibly in a later orbit. At most one calibration crossing is pending at a time, so ``DELAY`` must not exceed ``PERIOD x N`` if no firing is to be skipped. ``DELAY`` equal to ``PERIOD x N`` works, because the calibration crossing is decided before the firing in the same crossing.
 
-The calibration crossing is decided in its phase 3 at the ports. The first L1A of a strobe at phase 0 or 1 at the ports of that crossing is a calibration event, marked with the pending record, and the pending record is freed. An L1A of a misplaced strobe later in the crossing is a physics event. It counts in ``CAL_COUNT_A.READ_OUT`` when it becomes a normal event and in ``CAL_COUNT_B.REFUSED`` when it becomes an empty or lost event. A resync in the same crossing is applied first, so the L1A is event 0 and classified as after every resync. When no such L1A has come, the pulse counts in ``CAL_COUNT_B.MISSED`` and the pending record is freed. An L1A in any other crossing is a physics event. Nothing is fired again, and the counters and the calibration word let software find refused, missed and flushed pulses and run them again.
+The calibration crossing is decided in its phase 3 at the ports. The first L1A of a strobe at phase 0 or 1 at the ports of that crossing is a calibration event, marked with the pending record, and the pending record is freed. An L1A of a misplaced strobe later in the crossing is a physics event. The calibration event counts in ``CAL_COUNT_A.READ_OUT`` when it becomes a normal event and in ``CAL_COUNT_B.REFUSED`` when it becomes an empty or lost event. A resync in the same crossing is applied first, so the L1A is event 0 and classified as after every resync. When no such L1A has come, the pulse counts in ``CAL_COUNT_B.MISSED`` and the pending record is freed. An L1A in any other crossing is a physics event. Nothing is fired again, and the counters and the calibration word let software find refused, missed and flushed pulses and run them again.
 
 The front end must delay the pulse so that it appears in the data of the crossing that a calibration L1A reads. With a front-end pulse offset of ``K`` crossings, the pulse fired in crossing ``F`` appears in the trigger frames and readout samples of crossing ``F + K``, and ``DELAY`` is ``L1B_LATENCY + K``.
 
@@ -586,7 +586,7 @@ The calibration word is ``{5'b0, step[2:0], pulse[7:0], 4'b0, amplitude[11:0]}``
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
 
-``CAL_STATUS`` shows ``ARMED`` from the start command until the start crossing, ``RUNNING`` from the start crossing until the sequence ends or is stopped, ``DONE`` from the end of a single sequence until the next start command, ``PENDING`` while a calibration crossing is pending, and the step and pulse number of the next firing (0 and 0 once a sequence has ended), with ``PASS``. The five counters ``FIRED``, ``READ_OUT``, ``REFUSED``, ``MISSED`` and ``SKIPPED`` are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
+``CAL_STATUS`` shows ``ARMED`` from the start command until the start crossing, ``RUNNING`` from the start crossing until the sequence ends or is stopped, ``DONE`` from the end of a single sequence until the next start command, ``PENDING`` while a calibration crossing is pending, and the step and pulse number of the next firing (0 and 0 from the last firing of a single sequence on), with ``PASS``. The five counters ``FIRED``, ``READ_OUT``, ``REFUSED``, ``MISSED`` and ``SKIPPED`` are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
 
 Readout links
 -------------
@@ -1002,4 +1002,4 @@ The shower and noise model for the throughput target: every crystal sample is a 
 
 With pile-up, every crystal outside the shower independently carries, with probability 0.05, a pile-up pulse of amplitude uniform between 100 and 2,000 counts from another crossing, added to its samples with the same shape shifted by ``d`` samples, ``d`` being -2 or +2 with equal probability (shape index ``i - d``, zero outside 0 to 5). Shower pulses are not shifted. The unshifted shape has its weighted mean at 2.69 samples (86 in 1/32), and the shifted ones at 0.91 and 4.2 samples (29 and 135 in 1/32).
 
-The front-end model of the tests has a pulse offset of 2 crossings. A pulse of amplitude ``A`` and tower mask ``M`` fired in crossing ``F`` adds, in crossing ``F + 2``, ``A`` to every strip of every tower in ``M`` in its trigger frame (clamped to 14 bits), and ``A`` times the pulse shape above to the samples of every channel of every tower in ``M`` in the readout packet of an L1A in crossing ``F + 2 + L1B_LATENCY``, because the front end keeps its samples for the latency, as the latency buffer keeps the trigger record.
+The front-end model of the tests has a pulse offset of 2 crossings. A pulse of amplitude ``A`` and tower mask ``M`` fired in crossing ``F`` adds ``A`` to every strip of every tower in ``M`` in the trigger frame of crossing ``F + 1`` (clamped to 14 bits), so that the primitive of crossing ``F + 2``, which reports the peak of the crossing before it, carries the pulse, and ``A`` times the pulse shape above to the samples of every channel of every tower in ``M`` in the readout packet of an L1A in crossing ``F + 2 + L1B_LATENCY``, because the front end keeps its samples for the latency, as the latency buffer keeps the trigger record.

@@ -198,7 +198,11 @@ class MinimalReadoutCheck:
             return
         # settings in force from phase 3 of the next crossing, after the apply of a BC0 in it
         opened = l1a.start + CYCLES_PER_XING + 3
-        mode = self._field("ZS_CFG", "MODE", opened, active=True)
+        # a calibration event (status bit 12) is suppressed in its own mode
+        if (status >> 12) & 1:
+            mode = self._field("CAL_CFG", "ZS_MODE", opened, active=True)
+        else:
+            mode = self._field("ZS_CFG", "MODE", opened, active=True)
         if mode not in MODES_SELECTIVE:
             result.skipped["not selective"] += 1
             return
