@@ -33,7 +33,7 @@ Proofs
      - An L1A is lost exactly when the L1A FIFO holds 64 entries or an earlier L1A since the resync was lost. Normal events, and only they, take a slot, and an L1A away from a crossing start never does. The FIFO count equals the entries held.
      - as ``l1b_order``
      - unbounded, k-induction over 3 steps with lemmas
-     - as ``l1b_order``
+     - as ``l1b_order``, and a shown descriptor is still at the head of the queue. The descriptor leaves an output register that holds the head of the previous cycle, and proving that the head has not moved on would need the L1As of every run counted in the induction. ``l1b_order`` and the checker of ``gt_l1b_events`` in every simulation assert it.
    * - ``evb_queue``
      - The tracked entry of the decision and length queue leaves exactly once, after the entries ahead of it. The empty and full flags match the entries held.
      - ``gt_evb_queue`` with 8 entries of 4 bits
@@ -68,7 +68,7 @@ Proofs
      - The filter decides only the oldest undecided slot, once every link has closed it, and within 17 cycles of its last close. A slot is released only when closed by every link, decided and passed by every builder, and within 2 cycles of that. A release can fall in a resync cycle but never in the cycle after one.
      - ``gt_evb_slots`` and ``gt_evb_filter``, 32 links and 4 builders
      - unbounded
-     - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). Builders pass a decided slot once each, in ring order.
+     - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). A close may come in a resync cycle, because the readout inputs send the close valid from a register, and it is dropped there. Builders pass a decided slot once each, in ring order.
    * - ``evb_out``
      - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus three cycles, which is at most 25 cycles.
      - ``gt_evb_out`` with blocks of 1 to 3 beats
