@@ -66,6 +66,20 @@ class Alignment:
         return aligned
 
 
+@dataclass(frozen=True)
+class HistMask:
+    enable: bool = False
+    start: int = 0
+    length: int = 0
+
+    @classmethod
+    def from_fields(cls, fields):
+        return cls(bool(fields["ENABLE"]), fields["START"], fields["LENGTH"])
+
+    def covers(self, bunch, orbit_length):
+        return self.enable and (bunch - self.start) % orbit_length < self.length
+
+
 class Histogram:
     """Orbit-gap histogram run and auto-align."""
 
@@ -103,7 +117,7 @@ class Histogram:
             self.detect = None
             self.log.append((cycle, "run_start", crossing.orbit))
 
-    def capture(self, cycle, crossing, records, orbit_length):
+    def capture(self, cycle, crossing, records, orbit_length, mask=HistMask()):
         if not self.active:
             return None
         direct = self.settings
@@ -117,10 +131,12 @@ class Histogram:
         run_pass = pass_orbit - self.first_orbit
         if run_pass < 0 or run_pass >= self.orbits:
             return None
+        masked = mask.covers(crossing.bunch, n)
         for link in range(NUM_LINKS):
             record = records[link]
             occupied = (
-                not record.error
+                not masked
+                and not record.error
                 and not record.unlocked
                 and any(s > direct.hist_occ_level for s in record.strips)
             )

@@ -1,7 +1,7 @@
 from collections import defaultdict
 from dataclasses import dataclass, field
 
-from .bxa import Alignment, Histogram, NUM_LINKS
+from .bxa import Alignment, Histogram, HistMask, NUM_LINKS
 from .cluster import find_clusters
 from .config import RegisterFile
 from .frames import UNLOCKED_RECORD, OutputFrame, pack_cluster_lane, pack_output_frame
@@ -302,7 +302,8 @@ class TriggerModel:
         self.captures.append((cycle, crossing.xing, crossing.bunch))
         if self.timing_only:
             return
-        delays = self.histogram.capture(cycle, crossing, records, active.orbit_length)
+        mask = HistMask.from_fields(REGS["HIST_MASK"].decode(self.regs.active[REGS.address("HIST_MASK")]))
+        delays = self.histogram.capture(cycle, crossing, records, active.orbit_length, mask)
         if delays:
             staging = self.regs.staging
             for link, delay in delays.items():
