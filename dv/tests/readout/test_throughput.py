@@ -12,12 +12,16 @@ WARNING, BUSY = 1, 2
 OCCUPANCY_TARGET = 512
 
 
-async def throughput(dut, name, *, mode, minimal, salt, tail=260):
+async def throughput(dut, name, *, mode, minimal, salt, tail=260, started=None, **options):
+    """options go to traffic_run, and started(run) runs once the run has started."""
     setup = Setup(orbit_length=256, latency=100, zs_mode=mode, zs_normal=140, zs_minimal=minimal,
                   rin_timeout=255)
     seed = run_seed()
-    run = await traffic_run(dut, setup, salt=salt, crossings=CROSSINGS, mean=48, stall=25,
-                            source=ShowerSource(seed * 31 + salt), medium=0.0, tail=tail, quiet=160)
+    options.setdefault("source", ShowerSource(seed * 31 + salt))
+    run = await traffic_run(dut, setup, salt=salt, crossings=CROSSINGS, mean=48, stall=25, medium=0.0,
+                            tail=tail, quiet=160, **options)
+    if started is not None:
+        await started(run)
     first = run.plan.l1as[0].cycle
     last = run.plan.l1as[-1].cycle
     model = await run.finish()

@@ -1,0 +1,1 @@
+top/gt_top_cal_cov.sv
