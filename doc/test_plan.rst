@@ -622,6 +622,128 @@ Registers
      - ``gt_csr_spy_cov.c_spy_capture_truncated``
      - ``csr_spy``
 
+Calibration cases
+-----------------
+
+The ``calibration_cases_*`` tests run the sequencer at the top level on ``gt_readout_tb``, with the
+central trigger's L1As and the front-end test pulse of the calibration bench. The firings of each
+directed case are listed by hand from the schedule rules, and the model's firings must equal them.
+Every test compares the test-pulse port with the model in every crossing, every fragment bit for bit,
+the readout counters, and ``CAL_STATUS``, ``CAL_COUNT_A`` to ``CAL_COUNT_C`` and
+``IRQ_STATUS.CAL_DONE`` read at the end. ``calibration_cases_model`` checks the histogram mask of the
+model on synthetic orbits: a pulse two positions before the gap end, the mask over it, a mask one
+bunch short of it, a disabled mask, a mask that widens the gap, and the bounds of the masked range
+across the orbit wrap and with ``START`` at or past the orbit length.
+
+The points are bound to ``gt_top`` and watch only its ports. They follow the register writes, the
+applies at BC0, the fast commands and the test pulses, so each counts the situation that its case
+builds whatever the sequencer's internal structure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - calibration L1A after a BC0 that follows its firing
+     - ``gt_top_cal_cov.c_cal_read_across_bc0``
+     - ``calibration_cases_delay_across_bc0``, ``calibration_cases_delay_over_two_orbits``
+   * - ``DELAY`` past 960 at ``L1B_LATENCY`` 960
+     - ``gt_top_cal_cov.c_cal_delay_past_max_latency``
+     - ``calibration_cases_delay_past_max_latency``
+   * - a firing in the calibration crossing of the previous one (``DELAY`` equal to ``PERIOD x N``)
+     - ``gt_top_cal_cov.c_cal_fire_in_cal_crossing``
+     - ``calibration_cases_delay_equal_to_period``
+   * - calibration crossing without an L1A
+     - ``gt_top_cal_cov.c_cal_missed``
+     - ``calibration_missed``
+   * - ``FIRE_BUNCH`` at or past the orbit length
+     - ``gt_top_cal_cov.c_cal_fire_bunch_past_orbit``
+     - ``calibration_cases_fire_bunch_beyond_orbit``
+   * - firing due while a calibration crossing is pending
+     - ``gt_top_cal_cov.c_cal_fire_due_while_pending``
+     - ``calibration_cases_firing_while_pending``
+   * - calibration settings applied between a firing and its calibration crossing
+     - ``gt_top_cal_cov.c_cal_settings_between_fire_and_read``
+     - ``calibration_cases_settings_before_read``
+   * - ``STEPS`` written below the active value while a sequence runs
+     - ``gt_top_cal_cov.c_cal_steps_lowered``
+     - ``calibration_cases_count_and_steps_lowered``
+   * - a step's ``COUNT`` written below the active value while a sequence runs
+     - ``gt_top_cal_cov.c_cal_count_lowered``
+     - ``calibration_cases_count_and_steps_lowered``
+   * - ``CMD.CAL_STOP`` with a calibration crossing pending
+     - ``gt_top_cal_cov.c_cal_stop_while_pending``
+     - ``calibration_cases_stop_with_pending``
+   * - parity upset of an active calibration word
+     - ``gt_top_cal_cov.c_cal_parity_upset``
+     - ``calibration_cases_parity``
+   * - reset while a sequence is armed or running
+     - ``gt_top_cal_cov.c_cal_reset_mid_sequence``
+     - ``calibration_cases_reset``
+   * - ``CMD.CAL_START`` set up right after such a reset
+     - ``gt_top_cal_cov.c_cal_start_after_reset``
+     - ``calibration_cases_reset``
+   * - test pulse during a histogram run with the mask enabled
+     - ``gt_top_cal_cov.c_hist_pulse_masked``
+     - ``calibration_cases_hist_mask_on``
+   * - test pulse during a histogram run without the mask
+     - ``gt_top_cal_cov.c_hist_pulse_unmasked``
+     - ``calibration_cases_hist_mask_off``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - ``delay_across_bc0``
+     - ``FIRE_BUNCH`` 42 and ``DELAY`` 22 on a 64-crossing orbit, so the calibration L1A shares its
+       strobe with BC0
+   * - ``delay_over_two_orbits``
+     - ``DELAY`` 86 with ``PERIOD`` 2, two BC0s between each firing and its calibration crossing
+   * - ``delay_past_max_latency``
+     - ``L1B_LATENCY`` 960 and ``DELAY`` 962 with ``PERIOD`` 16, and no stale record read
+   * - ``delay_equal_to_period``
+     - ``DELAY`` 64 with ``PERIOD`` 1, every calibration crossing a firing crossing, nothing skipped
+   * - ``fire_bunch_beyond_orbit``
+     - ``FIRE_BUNCH`` 64, then 100, then 63: four firings skipped in the first crossing of their
+       orbit without a pulse, then two pulses at bunch 63
+   * - ``firing_while_pending``
+     - ``DELAY`` 86 with ``PERIOD`` 1: every second firing skipped for the pending crossing, with
+       consecutive pulse numbers
+   * - ``settings_before_read``
+     - amplitude, mask, ``FIRE_BUNCH`` and ``CAL_CFG.ZS_MODE`` written after a firing and applied
+       before its calibration crossing: latched word and port, new suppression mode for the event
+   * - ``count_and_steps_lowered``
+     - ``COUNT`` of step 2 lowered to 1 at pulse 1, then ``STEPS`` lowered to 1 at step 1, in a
+       looped sequence ended by a stop, ``PASS`` 3
+   * - ``stop_with_pending``
+     - ``CMD.CAL_STOP`` four crossings after a firing: ``PENDING`` read after the stop, the pending
+       L1A marked, no later firing and no ``DONE``
+   * - ``hist_mask_on``, ``hist_mask_off``
+     - histogram run with auto-align and a 0x100 test pulse on links 12 to 15 two crossings before
+       the end of a 12-crossing gap, with ``HIST_MASK`` over bunches 95 to 99 and without it. With the
+       mask the model gives the phases and delays of the same traffic without pulses, and without it
+       phase 98 and delay 2 on the pulsed links. ``HIST_PHASE``, ``HIST_STATUS``, ``HIST_NO_GAP``,
+       ``HIST_OUT_OF_RANGE`` and the staged and active ``LINK_DELAY`` words are read and compared
+   * - ``reset``
+     - ``rst_n`` with a crossing pending in a looped sequence, ``CMD.CAL_START`` set up in the first
+       cycle after the reset (one wait state), every calibration register, status and counter read at
+       its reset value, no pulse until the start crossing of the new sequence, the pending crossing's
+       L1A a physics event
+   * - ``parity``
+     - ``INJECT`` target 4 on the active ``CAL_STEP``, ``CAL_MASK`` and ``CAL_FIRE`` words two cycles
+       before a firing, with another value staged: the firing and the calibration crossing use the last
+       applied copy, the active read shows the flipped bit until the scrubber reloads the last applied
+       copy, and ``PARITY_STATUS`` counts each repair with its staging address
+
+The register map test and the shadow test already read every calibration register at its reset
+value, write and read back each field, refuse writes to the active copies and the read-only words,
+and check the apply of every shadowed word at BC0 from the register description, so the calibration
+cases add only the parity upset and the reset.
+
 Checked without a cover point
 -----------------------------
 
@@ -658,6 +780,9 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``readout_candidates``
    * - throughput at 1 MHz with 25% backpressure, the stress case and suppression off
      - ``readout_throughput_*``
+   * - throughput with one calibration event without suppression every 512 crossings and the physics
+       L1As out of the gap window
+     - ``calibration_cases_throughput``
    * - first correct fragment within 64 crossings of a resync from FULL
      - ``readout_resync``
    * - reset in traffic and an access in the first cycle after reset
