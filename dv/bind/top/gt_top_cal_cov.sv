@@ -3,8 +3,8 @@ module gt_top_cal_cov
   import gt_regs_pkg::*;
 // verilator lint_off UNUSEDSIGNAL
 // a cover module reads only the fields that its points watch
-// verilator lint_off SYNCASYNCNET
-// the reset points sample rst_n in flops that the reset leaves alone
+// verilator lint_off PROCASSINIT
+// the flops of the reset points start at zero, so that no random start value counts as a hit
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -58,10 +58,10 @@ module gt_top_cal_cov
   logic [31:0] cfg_stage_q, cfg_active_q;
   logic [31:0] fire_stage_q, fire_active_q;
   logic [31:0] orbit_stage_q, orbit_active_q;
-  logic [31:0] latency_stage_q, latency_active_q;
+  logic [31:0] latency_q;
   logic [31:0] hist_mask_stage_q, hist_mask_active_q;
-  logic [31:0] step_stage_q[CAL_STEP_COUNT];
-  logic [31:0] step_active_q[CAL_STEP_COUNT];
+  logic [31:0] step_stage_q    [CAL_STEP_COUNT];
+  logic [31:0] step_active_q   [CAL_STEP_COUNT];
   logic [15:0] inject_target_q;
   logic        apply_q;
 
@@ -73,8 +73,7 @@ module gt_top_cal_cov
       fire_active_q      <= CAL_FIRE_RESET;
       orbit_stage_q      <= ORBIT_LEN_RESET;
       orbit_active_q     <= ORBIT_LEN_RESET;
-      latency_stage_q    <= L1B_LATENCY_RESET;
-      latency_active_q   <= L1B_LATENCY_RESET;
+      latency_q          <= L1B_LATENCY_RESET;
       hist_mask_stage_q  <= HIST_MASK_RESET;
       hist_mask_active_q <= HIST_MASK_RESET;
       inject_target_q    <= '0;
@@ -91,7 +90,6 @@ module gt_top_cal_cov
         cfg_active_q       <= cfg_stage_q;
         fire_active_q      <= fire_stage_q;
         orbit_active_q     <= orbit_stage_q;
-        latency_active_q   <= latency_stage_q;
         hist_mask_active_q <= hist_mask_stage_q;
         step_active_q      <= step_stage_q;
       end
@@ -100,8 +98,9 @@ module gt_top_cal_cov
         if (paddr == CAL_CFG_ADDR) cfg_stage_q <= merged(cfg_stage_q, pwdata, byte_mask);
         if (paddr == CAL_FIRE_ADDR) fire_stage_q <= merged(fire_stage_q, pwdata, byte_mask);
         if (paddr == ORBIT_LEN_ADDR) orbit_stage_q <= merged(orbit_stage_q, pwdata, byte_mask);
-        if (paddr == L1B_LATENCY_ADDR) latency_stage_q <= merged(latency_stage_q, pwdata, byte_mask);
-        if (paddr == HIST_MASK_ADDR) hist_mask_stage_q <= merged(hist_mask_stage_q, pwdata, byte_mask);
+        if (paddr == L1B_LATENCY_ADDR) latency_q <= merged(latency_q, pwdata, byte_mask);
+        if (paddr == HIST_MASK_ADDR)
+          hist_mask_stage_q <= merged(hist_mask_stage_q, pwdata, byte_mask);
         if (paddr == INJECT_ADDR_ADDR) inject_target_q <= pwdata[15:0];
         if (paddr >= CAL_STEP_ADDR && paddr < CAL_MASK_ADDR) begin
           step_stage_q[step_index] <= merged(step_stage_q[step_index], pwdata, byte_mask);
@@ -112,11 +111,11 @@ module gt_top_cal_cov
 
   // active fields
   logic [CAL_DELAY_W-1:0] delay_active;
-  logic [       11:0] fire_bunch_active;
-  logic [       12:0] orbit_length;
-  logic [        3:0] steps_active;
+  logic [           11:0] fire_bunch_active;
+  logic [           12:0] orbit_length;
+  logic [            3:0] steps_active;
   logic [CAL_PULSE_W-1:0] count_active;
-  logic               hist_mask_enable;
+  logic                   hist_mask_enable;
 
   assign delay_active = fire_active_q[CAL_FIRE_DELAY_LSB+:CAL_FIRE_DELAY_W] == '0 ? CAL_DELAY_W'(1)
       : fire_active_q[CAL_FIRE_DELAY_LSB+:CAL_FIRE_DELAY_W];
@@ -128,20 +127,20 @@ module gt_top_cal_cov
   assign hist_mask_enable = hist_mask_active_q[HIST_MASK_ENABLE_LSB];
 
   // crossings, bunch count and the firing in flight
-  logic [15:0] xing_q;
-  logic [12:0] bunch_q;
-  logic        started_q;
-  logic        armed_q;
-  logic        hist_started_q;
-  logic        pending_q;
-  logic [15:0] fire_xing_q;
+  logic [           15:0] xing_q;
+  logic [           12:0] bunch_q;
+  logic                   started_q;
+  logic                   armed_q;
+  logic                   hist_started_q;
+  logic                   pending_q;
+  logic [           15:0] fire_xing_q;
   logic [CAL_DELAY_W-1:0] fire_delay_q;
-  logic        bc0_since_fire_q;
-  logic        written_since_fire_q;
-  logic        cal_crossing_q;
-  logic [15:0] next_xing;
-  logic [12:0] next_bunch;
-  logic        cal_crossing;
+  logic                   bc0_since_fire_q;
+  logic                   written_since_fire_q;
+  logic                   cal_crossing_q;
+  logic [           15:0] next_xing;
+  logic [           12:0] next_bunch;
+  logic                   cal_crossing;
 
   assign next_xing = started_q ? xing_q + 16'd1 : 16'd0;
   assign next_bunch = fc_cmd_i[FC_BC0] || !started_q || bunch_q + 13'd1 >= orbit_length ? '0
@@ -185,9 +184,9 @@ module gt_top_cal_cov
   end
 
   // A reset clears armed_q at once, so the state before it is kept in flops without reset.
-  logic [2:0] since_release_q;
-  logic       armed_before_reset_q;
-  logic       reset_in_sequence_q;
+  logic [2:0] since_release_q = '0;
+  logic       armed_before_reset_q = 1'b0;
+  logic       reset_in_sequence_q = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) since_release_q <= '0;
@@ -202,7 +201,7 @@ module gt_top_cal_cov
   cover property (cal_crossing && fc_cmd_i[FC_L1A] && (bc0_since_fire_q || fc_cmd_i[FC_BC0]));
   c_cal_delay_past_max_latency :
   cover property (cal_crossing && fc_cmd_i[FC_L1A] && fire_delay_q > 10'd960
-                  && latency_active_q[9:0] == 10'd960);
+                  && latency_q[9:0] == 10'd960);
   c_cal_fire_in_cal_crossing :
   cover property (tp_valid_o && cal_crossing_q);
   c_cal_missed :
@@ -233,10 +232,10 @@ module gt_top_cal_cov
 
   // reset
   c_cal_reset_mid_sequence :
-  cover property (@(posedge clk) !rst_n && armed_before_reset_q);
+  cover property (reset_in_sequence_q);
   c_cal_start_after_reset :
-  cover property (@(posedge clk) rst_n && reset_in_sequence_q && psel && !penable && pwrite
-                  && paddr == CMD_ADDR && pwdata[CMD_CAL_START_LSB] && since_release_q <= 3'd2);
+  cover property (reset_in_sequence_q && psel && !penable && pwrite && paddr == CMD_ADDR
+                  && pwdata[CMD_CAL_START_LSB] && since_release_q <= 3'd3);
 
   // histogram runs with test pulses
   c_hist_pulse_masked :

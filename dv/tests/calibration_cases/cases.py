@@ -68,6 +68,7 @@ async def planned_run(dut, setup, case, pulses, *, salt, crossings, stall=0, tai
         front_end.plan = plan
 
     def before_start(run):
+        run.case = case
         if trigger is not None:
             run.plan.trigger = trigger(run.plan)
         (add_strips or front_end.add_strips)(run)

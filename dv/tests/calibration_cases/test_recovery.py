@@ -37,8 +37,9 @@ async def reset_mid_sequence(dut):
     after = CalSetup([Step(0x6B0, 2, 0x0C00_0000)], fire_bunch=4, delay=DELAY)
     reset_crossing = 2 * orbit + 6
     restart = 3 * orbit + 16
+    # no physics L1A from before the reset until the settings written after it are applied
     case = Case(before, extra=lambda plan, rng: plan.add(restart, ECR),
-                quiet=((reset_crossing - 24, reset_crossing + 40),))
+                quiet=((reset_crossing - 24, restart),))
     pulses = pulse_list([(orbit + 4, 0, 0, 0x2C0, 0x30), (2 * orbit + 4, 0, 0, 0x2C0, 0x30),
                          (4 * orbit + 4, 0, 0, 0x6B0, 0x0C00_0000), (5 * orbit + 4, 0, 1, 0x6B0, 0x0C00_0000)],
                         DELAY)
@@ -110,8 +111,9 @@ async def reset_mid_sequence(dut):
     marked = [crossing_of(run, e) for e in calibration_events(model)]
     expect(failures, marked == [pulses[0].calibration] + [p.calibration for p in pulses[2:]],
            f"calibration events in crossings {marked}")
-    expect(failures, run.cal_registers["CAL_COUNT_A"]["FIRED"] == 2 and run.cal_registers["CAL_STATUS"]["DONE"] == 1,
-           f"at the end {run.cal_registers}")
+    end = run.cal_registers
+    expect(failures, end.get("CAL_COUNT_A", {}).get("FIRED") == 2 and end.get("CAL_STATUS", {}).get("DONE") == 1,
+           f"at the end {end}")
     report(failures)
 
 

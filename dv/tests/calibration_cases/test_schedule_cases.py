@@ -32,7 +32,7 @@ def expect(failures, condition, text):
 def expect_registers(run, failures, **fields):
     for key, value in fields.items():
         name, field = key.split("__")
-        seen = run.cal_registers[name][field]
+        seen = run.cal_registers.get(name, {}).get(field)
         expect(failures, seen == value, f"{name}.{field} {seen}, the case expects {value}")
 
 
