@@ -1,1 +1,2 @@
+top/gt_top_cov.sv
 top/gt_top_cal_cov.sv
