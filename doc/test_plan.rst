@@ -825,16 +825,20 @@ builds whatever the sequencer's internal structure.
        cycle after the reset (one wait state), every calibration register, status and counter read at
        its reset value, no pulse until the start crossing of the new sequence, the pending crossing's
        L1A a physics event
+   * - ``registers``
+     - ``register_copies``: staging and active copies of every calibration word and ``HIST_MASK``
+       around a BC0, writes to the active addresses refused, and no pulse without a start
    * - ``parity``
      - ``INJECT`` target 4 on the active ``CAL_STEP``, ``CAL_MASK`` and ``CAL_FIRE`` words two cycles
        before a firing, with another value staged: the firing and the calibration crossing use the last
        applied copy, the active read shows the flipped bit until the scrubber reloads the last applied
        copy, and ``PARITY_STATUS`` counts each repair with its staging address
 
-The register map test and the shadow test already read every calibration register at its reset
-value, write and read back each field, refuse writes to the active copies and the read-only words,
-and check the apply of every shadowed word at BC0 from the register description, so the calibration
-cases add only the parity upset and the reset.
+The register map test already reads every calibration register at its reset value, writes and reads
+back each field, and refuses writes to the active copies and to the read-only words, all from the
+register description. The shadow test applies random values only to the registers of its own list,
+which holds no calibration word, so ``register_copies`` stages random values in every calibration word
+and in ``HIST_MASK`` mid-orbit and reads the active copies before and after the next BC0.
 
 Checked without a cover point
 -----------------------------

@@ -32,6 +32,7 @@ TESTS += [
     top("calibration_cases_hist_mask_off", "test_hist_mask", "mask_off"),
     top("calibration_cases_reset", "test_recovery", "reset_mid_sequence"),
     top("calibration_cases_parity", "test_recovery", "parity_upset"),
+    top("calibration_cases_registers", "test_registers", "register_copies"),
     top("calibration_cases_throughput", "test_throughput_cal", "throughput_with_calibration", timeout=1800),
 ]
 # the full measurement, listed only with READOUT_LONG set
