@@ -248,8 +248,9 @@ async def stop_with_pending(dut):
     seen = REGS["CAL_STATUS"].decode(reads["pending"].read_data)
     want = calibration.status(reads["pending"].cycle)
     expect(failures, seen == want, f"CAL_STATUS after the stop {seen}, model {want}")
-    expect(failures, seen["PENDING"] == 1 and seen["RUNNING"] == 0 and seen["ARMED"] == 0,
-           f"CAL_STATUS after the stop {seen}")
+    # a stop leaves the step and pulse of the next firing as they are
+    expect(failures, (seen["PENDING"], seen["RUNNING"], seen["ARMED"], seen["STEP"], seen["PULSE"]) == (1, 0, 0, 0, 2),
+           f"CAL_STATUS after the stop {seen}, expected pending, step 0 and pulse 2")
     events = calibration_events(model)
     expect(failures, [crossing_of(run, e) for e in events] == [p.calibration for p in pulses],
            f"calibration events in crossings {[crossing_of(run, e) for e in events]}")
