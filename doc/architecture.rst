@@ -24,7 +24,7 @@ Units
      - flops
    * - gt_bxa
      - 1
-     - capture, 16-crossing rings, delays, bunch check, occupancy histogram, gap detectors, auto-align
+     - capture, 16-crossing rings, delays, bunch check, occupancy histogram with bunch mask, gap detectors, auto-align
      - flops for the rings, one 256 x 256 macro for the histogram
    * - gt_tpg
      - 1
@@ -60,7 +60,7 @@ Units
      - two 256 x 256 macros per builder
    * - gt_csr
      - 1
-     - APB4 registers, staging, active and last-applied copies, parity scrub, counters, spy buffer
+     - APB4 registers, staging, active and last-applied copies, parity scrub, counters, calibration commands and counters, spy buffer
      - two 256 x 128 macros for the spy buffer
 
 Port registers
@@ -71,7 +71,7 @@ The fast-command word, its strobe and the trigger links are registered at the to
 Three behaviours that :doc:`interface` fixes at the ports are kept:
 
 * The trigger output pad is one cycle shorter, so the first output word still leaves 30 cycles after the capture phase at the ports.
-* The timing unit raises the shadow apply in its own strobe cycle of a BC0 in place, which is the cycle after the strobe at the ports. The settings that are read directly rather than through the BC0-tagged crossing (``ORBIT_LEN`` and ``TIMING_CFG`` for the capture and the counters, and ``FORCE_MASK`` at the slot broadcast) reach the units through one more register, so a capture or a slot broadcast that belongs to the apply cycle at the ports still sees the old value.
+* The timing unit raises the shadow apply in its own strobe cycle of a BC0 in place, which is the cycle after the strobe at the ports. The settings that are read directly rather than through the BC0-tagged crossing (``ORBIT_LEN`` and ``TIMING_CFG`` for the capture and the counters, ``HIST_MASK`` for the capture, and ``FORCE_MASK`` at the slot broadcast) reach the units through one more register, so a capture or a slot broadcast that belongs to the apply cycle at the ports still sees the old value.
 * ``throttle_o`` carries the state that the throttle takes at the next edge, so the port still shows the conditions of the previous cycle at the ports.
 
 The halo out words leave 19 cycles after the capture phase at the ports.
@@ -116,6 +116,11 @@ Compression takes five stages: the compare with every segment start and the choi
 gt_ttx takes the newest primitives, sums and candidates at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, five cycles on the primitives and sums and three on the candidates. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 29``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word for word in the same cycles, with its own CRC-16 and under the same lane valid. The candidates of a crossing therefore leave with its primitives and at the same latency.
 
 Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings. The offset and window copies of gt_tet are loaded one stage earlier, as the tagged crossing enters the stage before their use, to keep a select out of the subtract and the compares. The crossing ahead has left the using stage by then, so the effect is the same.
+
+Occupancy histogram
+~~~~~~~~~~~~~~~~~~~
+
+gt_bxa updates the histogram in a pipeline beside the delay rings. The occupancy of every link and the ``HIST_MASK`` settings are taken at ``C``, and the crossing tag at ``C + 1``. The window start is reduced modulo the orbit length by a restoring division with one quotient bit per stage, seven stages for orbit lengths of 64 to 4,096, and the mask start is reduced in the same stages. The window index and the masked bit are formed side by side with one subtract, wrap and compare each, and registered at ``C + 9``. A masked capture enters ``C + 10`` with the occupancy of every link cleared. The RAM is read at ``C + 10`` and written at ``C + 12``, so two captures, which are at least eight cycles apart, never meet on its single port.
 
 Cluster finder
 ~~~~~~~~~~~~~~
@@ -166,7 +171,16 @@ An L1A reads the latency buffer in phase 2 of its own crossing, and the record i
 
 A block builder starts a slot once its eight links have closed it. It reads the kept channels from the derandomizers, writes the block into its block FIFO behind a working pointer, and publishes the block only after the filter has decided the event. A reject rewinds the working pointer. The output handler follows the descriptor stream of gt_l1b in L1A order, which includes empty, lost and flushed events, and merges the header, trigger block, flag block, candidate block and the four published blocks into one fragment with a CRC-32 trailer.
 
+The inputs of the event builder come from registers of the sending units, except the meta word and the derandomizer read grant, which gt_rin forms in the cycle of the request. The descriptor register of gt_l1b holds the head of the output order one cycle late. Its valid drops in the cycle after a pop, while the queue steps to the next fragment, so the next descriptor is shown two cycles after the pop at the earliest. A resync turns the head into a flushed descriptor at once and the register one cycle later. The output handler takes no descriptor in a resync cycle, and a pop in that cycle belongs to a fragment whose header has already been presented. A readout input sends its close valid straight from the close register, so a close registered in the cycle before a resync reaches the event builder in the resync cycle, and the slot table drops it there.
+
 The event builder keeps one channel-timing bit per slot, set from the broadcast when ``TIME_CFG.MODE`` is not 0 and written on the same edge at which the readout inputs open the slot. Every close of the slot therefore comes after it. A builder copies the bit with the link results when it starts the slot. With the bit set, the block header and the eight tower words are followed by the eight timing words, taken from the late masks of the link results, and the block length counts them. The lead words are 9 words without timing and 17 with it. Both end one word into a beat, and the timing words add exactly two beats. A block that starts on an odd beat holds the tail beat of the block before it in front of its lead words, and the row accumulator is three rows (24 words) deep to take the 21 words of that case. The filter reads the bit of the slot as it decides and queues it with the decision. The slot can be released and opened again before its fragment is sent, so the output handler takes the bit from the decision queue and never from the slot.
+
+Calibration events
+~~~~~~~~~~~~~~~~~~
+
+The calibration sequencer marks the cycles in which the timing broadcast belongs to a pending calibration crossing, and an L1A in a marked cycle is a calibration event. The latency buffer copies the mark (``gt_cal_mark_t``, the calibration bit with the step, pulse and amplitude of the firing) into the waiting L1A and from there into its L1A FIFO entry. The mark of every other L1A is zero, and lost and flushed descriptors never carry one. The slot table holds a calibration bit per slot. When a calibration slot is broadcast, ``CAL_CFG.ZS_MODE`` takes the place of ``ZS_CFG.MODE`` and the channel-timing mode is 0, both chosen in the cycle that fires the broadcast, so the readout inputs treat the slot as any other. In the cycle after a marked L1A the latency buffer pulses its outcome to the sequencer, refused when the event is empty or lost.
+
+The event builder keeps a calibration bit per slot beside the timing bit, written from the same broadcast. The filter clears the reject of a calibration event and forms its status bits as usual. The output handler sets header status bit 12 from the descriptor mark in normal and empty fragments and places the calibration word in word 3 of flag-block beat 1. Because a calibration slot has timing off, its fragment carries version 1.
 
 Channel timing in the readout inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -304,12 +318,82 @@ The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 
 
 Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
 
-An L1A FIFO entry is a ``gt_frag_desc_t`` of 782 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
+An L1A FIFO entry is a ``gt_frag_desc_t`` of 806 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits, the calibration mark 24 and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
 
 Output handler
 ~~~~~~~~~~~~~~
 
 The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
+
+Calibration sequencer
+---------------------
+
+``gt_cal`` is a short pipeline on the timing broadcast. It acts once per crossing, in the cycle in which ``tcd_timing`` shows phase 2, which is phase 3 at the ports because the broadcast runs one cycle behind them. Cycle numbers below count from the strobe ``S`` of a crossing at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Cycle
+     - Broadcast phase
+     - Work
+   * - S + 1
+     - 0
+     - the timing unit takes the strobe and raises the shadow apply of a BC0
+   * - S + 2
+     - 1
+     - new bunch, crossing count and commands in the broadcast, new settings of a BC0 at ``gt_cal``. Registered compares: bunch with 0, bunch with ``FIRE_BUNCH``, ``FIRE_BUNCH`` with ``N``, ``DELAY`` and ``PERIOD`` at most 1, ``DELAY - 1`` and ``PERIOD - 1``, the settings of the current step, the ECR seen before the crossing, and a register of phase 1 that gives the decision cycle. First cycle of the calibration mark
+   * - S + 3
+     - 2
+     - decision: start or stop, the pending calibration crossing, the due firing and the schedule advance. Second cycle of the mark
+   * - S + 4
+     - 3
+     - ``tp_valid_o``, ``tp_amplitude_o``, ``tp_tower_mask_o``, the counter pulses and the status leave their registers
+
+Every decision input is a register or a bit of the broadcast, and each stage holds one compare or one counter. The decision cycle comes from the phase-1 register, cancelled by ``xing_start`` when a resync begins a crossing there, so no phase compare lies on the decision path. The advance compares ``pulse + 1`` with the step's ``COUNT`` from a register that holds ``pulse + 1``, and ``step + 1`` with ``STEPS`` from a 4-bit register that holds ``step + 1``, so neither compare follows an incrementer. A ``COUNT`` of 0 needs no clamp because ``pulse + 1`` is never below 1, and a ``STEPS`` above 8 ends the pass through bit 3 of ``step + 1``. The orbit countdown is loaded with ``PERIOD - 1`` at the first crossing of a firing orbit and counts down at every other bunch-0 crossing. A flag set beside it at zero marks the next bunch-0 crossing as a firing orbit, so the zero compare runs a stage ahead.
+
+The firing loads the test-pulse registers at the decision edge, so the pulse is high in cycle ``S + 4``, phase 4 at the ports. The settings applied at a BC0 reach ``gt_cal`` at ``S + 2``, through the register of ``gt_csr`` that follows the apply, so the compares of that cycle already use them. ``csr_timing_cfg`` must therefore be the copy of the register block, not the copy delayed for the timing unit, or ``N`` applied at a BC0 would reach the compare with ``FIRE_BUNCH`` one crossing late.
+
+The pending record holds the step, the pulse number and the crossing count ``F + DELAY - 1`` of the crossing before the calibration crossing. Its amplitude and mask are those of the port registers, which no other firing can load while a record is pending. The record is compared with the broadcast count in every cycle, and the registered result is high through the crossing before the calibration crossing. The mark is that register gated with ``xing_start`` in the first cycle of the calibration crossing and a register of the first cycle, cleared by an L1A, in the decision cycle. A firing with ``DELAY`` 1 sets the compare register directly, because a resync can begin the next crossing in the cycle after the decision. The calibration crossing is decided in the cycle after its start even when a resync begins a new crossing in that cycle, so a record is always freed.
+
+A start or stop pulse is held in a command register until the next decision. The start pulse also clears the ECR flag, and an ECR or resync broadcast after the pulse sets it. The flag is sampled at each crossing start, so an ECR in the crossing's own first cycle does not count for that crossing. The start crossing must follow the decision that took the start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Registers
+     - Bits
+     - Content
+   * - command, ECR flag and its sample
+     - 4
+     - start or stop waiting for the decision
+   * - stage compares and clamps
+     - 23
+     - bunch, ``FIRE_BUNCH`` and ``N`` compares, ``DELAY - 1``, ``PERIOD - 1``, the two ``at most 1`` bits
+   * - current step
+     - 52
+     - amplitude, count and tower mask of the current step
+   * - run state and firing orbit
+     - 6
+     - decision cycle, armed, running, last firing made, done, firing orbit
+   * - orbit countdown
+     - 9
+     - count and its zero flag
+   * - schedule
+     - 39
+     - step and ``step + 1``, pulse and ``pulse + 1``, pass count
+   * - pending record
+     - 28
+     - pending bit, step, pulse, crossing count before the calibration crossing
+   * - calibration mark
+     - 3
+     - compare result, first-cycle and open-mark registers
+   * - test pulse and counter pulses
+     - 51
+     - ``tp_valid_o``, amplitude, mask and six counter pulses
+
+The unit has 215 flops in the RTL, all with an asynchronous reset. Synthesis of the unit alone keeps 212 of them, because flops with the same input, such as the fired pulse and ``tp_valid_o``, are merged, and gives 1,025 cells. Its layout estimate meets the 2,604 ps clock with 130 ps to spare, with the unit's ports timed as top-level ports. The latest path runs from ``xing_start`` of the broadcast through the decision to the enable of the pass count.
 
 Changes from the plan
 ---------------------

@@ -28,6 +28,8 @@ module gt_l1b_order_fv
     // slot ring
     input logic                              slots_free,
     input logic             [    SLOT_W-1:0] slot,
+    // calibration crossing
+    input gt_cal_mark_t                      cal_mark,
     // output handler
     input logic                              desc_pop,
     // choice of the tracked L1A
@@ -103,40 +105,45 @@ module gt_l1b_order_fv
       .lbuf_events_lookup_new  (lookup_new)
   );
 
-  logic                                 slots_flush;
-  logic                                 slots_alloc;
-  logic           [   EVENT_W-1:0]      slots_event_number;
-  logic                                 flags_valid;
-  logic           [    SLOT_W-1:0]      flags_slot;
-  logic           [NUM_TOWERS-1:0][1:0] flags;
-  logic                                 runs_flush;
-  logic                                 runs_close;
-  logic                                 runs_append;
-  logic           [   EVENT_W-1:0]      runs_event_number;
-  logic                                 runs_consume;
-  logic                                 runs_consume_own;
-  logic           [   EVENT_W-1:0]      runs_consume_number;
-  logic                                 runs_valid;
-  logic                                 runs_flushed;
-  logic                                 runs_renumbered;
-  logic           [   EVENT_W-1:0]      runs_first;
-  logic                                 runs_merge;
-  gt_frag_desc_t                        desc;
-  logic                                 desc_valid;
-  gt_l1b_events_t                       csr_events;
-  logic           [   EVENT_W-1:0]      next_event;
+  logic                                  slots_flush;
+  logic                                  slots_alloc;
+  logic            [   EVENT_W-1:0]      slots_event_number;
+  logic                                  flags_valid;
+  logic            [    SLOT_W-1:0]      flags_slot;
+  logic            [NUM_TOWERS-1:0][1:0] flags;
+  logic                                  runs_flush;
+  logic                                  runs_close;
+  logic                                  runs_append;
+  logic            [   EVENT_W-1:0]      runs_event_number;
+  logic                                  runs_consume;
+  logic                                  runs_consume_own;
+  logic            [   EVENT_W-1:0]      runs_consume_number;
+  logic                                  runs_valid;
+  logic                                  runs_flushed;
+  logic                                  runs_renumbered;
+  logic            [   EVENT_W-1:0]      runs_first;
+  logic                                  runs_merge;
+  logic                                  slots_calibration;
+  gt_cal_outcome_t                       cal_outcome;
+  gt_frag_desc_t                         desc;
+  logic                                  desc_valid;
+  gt_l1b_events_t                        csr_events;
+  logic            [   EVENT_W-1:0]      next_event;
 
   gt_l1b_events u_events (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .tcd_timing                (timing),
       .tcd_throttle              (throttle),
+      .cal_l1b_mark              (cal_mark),
+      .l1b_cal_outcome           (cal_outcome),
       .lbuf_events_lookup        (lookup),
       .lbuf_events_lookup_valid  (lookup_valid),
       .lbuf_events_lookup_new    (lookup_new),
       .events_slots_flush        (slots_flush),
       .events_slots_alloc        (slots_alloc),
       .events_slots_event_number (slots_event_number),
+      .events_slots_calibration  (slots_calibration),
       .slots_events_free         (slots_free),
       .slots_events_slot         (slot),
       .events_slots_flags_valid  (flags_valid),
@@ -181,10 +188,17 @@ module gt_l1b_order_fv
       .runs_tcd_full             (runs_full)
   );
 
-  // the output handler pops only a shown descriptor
+  // The output handler pops only a shown descriptor. The registered
+  // descriptor is the head of the previous cycle, and that head is still
+  // there. The bounded order check and the checker in every simulation assert
+  // it, while the induction of the class check would have to count the L1As
+  // of every run to see it, so there it is assumed.
   always @(posedge clk) begin
     if (rst_n) begin
       assume (!desc_pop || desc_valid);
+      if (CHECK == 1) begin
+        assume (!desc_valid || u_events.head_valid);
+      end
     end
   end
 
@@ -231,8 +245,12 @@ module gt_l1b_order_fv
   assign normal = !misplaced && (resync || throttle == THROTTLE_READY
                                  || throttle == THROTTLE_WARNING) && slots_free;
   assign pop = desc_pop && desc_valid;
+
+  // The descriptor is registered and a pop takes the head of its own cycle,
+  // so the head tells whether the pop frees an L1A FIFO entry.
   assign fifo_pop = pop && !resync
-      && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY);
+      && (u_events.head_desc.event_type == EVENT_NORMAL
+          || u_events.head_desc.event_type == EVENT_EMPTY);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -278,8 +296,10 @@ module gt_l1b_order_fv
 
   assign tracked_class = tracked_normal_q ? EVENT_NORMAL : EVENT_EMPTY;
 
+  // The descriptor is registered, so one popped in a resync cycle was shown
+  // before the resync and keeps its type.
   always_comb begin
-    if (tracked_flushed_q || resync) begin
+    if (tracked_flushed_q) begin
       tracked_type = EVENT_FLUSHED;
     end else if (tracked_lost) begin
       tracked_type = EVENT_LOST;
@@ -354,8 +374,9 @@ module gt_l1b_order_fv
   if (CHECK == 0) begin : g_order
     always @(posedge clk) begin
       if (rst_n) begin
-        // no descriptor without a pending L1A
+        // no descriptor without a pending L1A, and the registered one still at the head
         assert (!desc_valid || pending_q != '0);
+        assert (!desc_valid || u_events.head_valid);
         // the tracked L1A gives exactly its descriptor, in its place and with its number
         assert (!tracked_pop || desc.event_type == tracked_type);
         assert (!tracked_pop || runs_renumbered || desc.event_number == tracked_number_q);
@@ -375,9 +396,26 @@ module gt_l1b_order_fv
     end
   end
 
+  // calibration outcome, one pulse for each marked L1A, refused unless normal
+  logic marked_q;
+  logic marked_normal_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_q        <= 1'b0;
+      marked_normal_q <= 1'b0;
+    end else begin
+      marked_q        <= l1a && cal_mark.calibration;
+      marked_normal_q <= l1a && cal_mark.calibration && !loses && normal;
+    end
+  end
+
   if (CHECK == 1) begin : g_classes
     always @(posedge clk) begin
       if (rst_n) begin
+        assert (cal_outcome.valid == marked_q);
+        assert (cal_outcome.refused == (marked_q && !marked_normal_q));
+        assert (slots_calibration == cal_mark.calibration);
         // an L1A is lost exactly when the L1A FIFO is full or an earlier one was lost
         assert (!l1a_q || lost == may_lose_q);
         assert (l1a_q || !lost);

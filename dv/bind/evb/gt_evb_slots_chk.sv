@@ -91,7 +91,7 @@ module gt_evb_slots_chk
     end
     release_collision = 1'b0;
     for (int link = 0; link < NUM_LINKS; link++) begin
-      if (release_now && ((rin_evb_close_valid[link] &&
+      if (release_now && !tcd_resync && ((rin_evb_close_valid[link] &&
           rin_evb_close[link].slot == release_head_q) ||
           (add_valid_q[link/LINKS_PER_BUILDER] &&
           add_hold_q[link/LINKS_PER_BUILDER].slot == release_head_q))) begin
@@ -111,10 +111,21 @@ module gt_evb_slots_chk
   assert property (@(posedge clk) disable iff (!rst_n) !close_twice)
   else $error("a link closed a slot twice");
 
-  hold_free_a :
+  // a close that meets a resync is dropped with the slots it names
+  close_dropped_in_resync_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(|(rin_evb_close_valid & hold_valid_q & ~drain_pick)))
-  else $error("close with data while the link's previous close waits for its adder");
+      tcd_resync |=> hold_valid_q == '0 && add_valid_q == '0)
+  else $error("close of a resync cycle kept");
+
+  // A close with an error carries no sums and bypasses the hold, so it may
+  // follow a waiting close of its link at once.
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_hold_free
+    hold_free_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rin_evb_close_valid[link] && rin_evb_close[link].status == CLOSE_OK
+          && hold_valid_q[link] && !drain_pick[link]))
+    else $error("close with data while the link's previous close waits for its adder");
+  end
 
   // filter
   decide_in_order_a :
