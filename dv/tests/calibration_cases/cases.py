@@ -1,6 +1,6 @@
 import random
 
-from bench import PULSE_OFFSET, CentralTrigger, FrontEnd, Pulse, physics_l1as
+from bench import PULSE_OFFSET, CentralTrigger, FrontEnd, Pulse, physics_l1as, report
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from harness import run_seed
 from plan import STRIP_MAX, TowerPulses
@@ -119,3 +119,10 @@ def schedule_by_cycle(run, calibration):
     if central == model:
         return []
     return [f"firings of the model {model[:6]} differ from the central trigger's {central[:6]}"]
+
+
+def conclude(run, failures, limit=40):
+    """Log every failure, not only the first, then fail on any."""
+    for text in failures[:limit]:
+        run.log.error("  %s", text)
+    report(failures)

@@ -1,7 +1,7 @@
 import cocotb
 
-from bench import PULSE_OFFSET, Case, CalSetup, Step, arm, report, score
-from cases import GapTraffic, central_pulses, planned_run, read_at, write_at
+from bench import PULSE_OFFSET, Case, CalSetup, Step, arm, score, stop
+from cases import GapTraffic, central_pulses, conclude, planned_run, read_at, write_at
 from gt_model.config import DirectConfig, direct_writes
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.trigger import TriggerModel
@@ -54,6 +54,8 @@ async def hist_run(dut, masked, salt):
         reads.append(await read_at(run, READ, name, index))
     for index in range(4):
         reads.append(await env.access(False, REGS.address("LINK_DELAY", index) | ACTIVE_OFFSET))
+    # the looped sequence ends before the modelled cycles do, with its last crossing pending
+    await stop(run, pulses[-1].fire + 4)
     model, failures = await score(run)
 
     # the same stimulus without the pulses and with the mask disabled
@@ -86,7 +88,7 @@ async def mask_on(dut):
     if (histogram.phases, histogram.result_delays) != (reference.phases, reference.result_delays):
         failures.append(f"model with the mask: phases {histogram.phases} delays {histogram.result_delays}, "
                         f"without pulses {reference.phases} {reference.result_delays}")
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -101,4 +103,4 @@ async def mask_off(dut):
                         f"{[histogram.phases[l] for l in wrong]}, expected links {pulsed} at {GAP_END - 2}")
     if histogram.result_delays != {link: 2 if link in pulsed else 0 for link in range(32)}:
         failures.append(f"model without the mask gives delays {histogram.result_delays}")
-    report(failures)
+    conclude(run, failures)

@@ -2,9 +2,9 @@ import cocotb
 
 from bench import (
     CALIBRATION_BIT, PULSE_OFFSET, Case, CalSetup, Step, arm, calibration_events, check_pulses, check_registers,
-    read_test_pulse, report, write_calibration,
+    read_test_pulse, stop, write_calibration,
 )
-from cases import central_pulses, crossing_of, planned_run, pulse_list, read_at, schedule_by_cycle, \
+from cases import central_pulses, conclude, crossing_of, planned_run, pulse_list, read_at, schedule_by_cycle, \
     strips_by_cycle, write_at
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.timing import ECR
@@ -63,7 +63,11 @@ async def reset_mid_sequence(dut):
     expect(failures, not start.error and start.waits == 1 and start.cycle == release + 4,
            f"CMD.CAL_START set up in cycle {release + 2} completed in cycle {start.cycle} with {start.waits} "
            f"wait states, error {start.error}")
+    # the start takes effect at the next phase 3, so the status is read a crossing later
+    await env.until(release + 16)
     status = {name: await env.access(False, REGS.address(name)) for name in STATUS_REGISTERS}
+    run.log.info("reset released in cycle %d, start completed in cycle %d, CAL_STATUS read in cycle %d",
+                 release, start.cycle, status["CAL_STATUS"].cycle)
     registers = {}
     for name, index in CAL_REGISTERS:
         for offset in (0, ACTIVE_OFFSET):
@@ -114,7 +118,7 @@ async def reset_mid_sequence(dut):
     end = run.cal_registers
     expect(failures, end.get("CAL_COUNT_A", {}).get("FIRED") == 2 and end.get("CAL_STATUS", {}).get("DONE") == 1,
            f"at the end {end}")
-    report(failures)
+    conclude(run, failures)
 
 
 # an active word of each kind, the bit flipped, and a staged value that must never repair it
@@ -173,6 +177,8 @@ async def parity_upset(dut):
                f"PARITY_STATUS {status} after {len(attempts)} upsets of {name}")
         await write_at(run, fire + 36, name, index, **{k: v for k, v in REGS[name].decode(applied[name]).items()})
     irq = REGS["IRQ_STATUS"].decode(await env.read_reg("IRQ_STATUS"))
+    # the looped sequence ends before the modelled cycles do, with its last crossing pending
+    await stop(run, pulses[-1].fire + 4)
 
     model = await run.finish()
     calibration = model.calibration
@@ -185,4 +191,4 @@ async def parity_upset(dut):
     expect(failures, hits == [name for name, _, _, _ in UPSETS], f"upsets seen at the firing {hits} of {attempts}")
     expect(failures, irq["PARITY"] == 1, "IRQ_STATUS.PARITY not set")
     expect(failures, len(calibration_events(model)) == len(pulses), "a pulse was not read out as calibration")
-    report(failures)
+    conclude(run, failures)

@@ -1,7 +1,7 @@
 import cocotb
 
-from bench import CALIBRATION_BIT, PULSE_OFFSET, Case, CalSetup, Step, arm, calibration_events, report, score, stop
-from cases import central_pulses, crossing_of, planned_run, pulse_list, read_at, write_at
+from bench import CALIBRATION_BIT, PULSE_OFFSET, Case, CalSetup, Step, arm, calibration_events, score, stop
+from cases import central_pulses, conclude, crossing_of, planned_run, pulse_list, read_at, write_at
 from gt_model.fragments import TYPE_NAMES
 from gt_model.regs import REGS
 from harness import Setup
@@ -40,8 +40,8 @@ def skipped(model):
     return [(crossing.xing, reason) for crossing, reason in model.calibration.skips]
 
 
-async def play(dut, cfg, case, pulses, *, salt, crossings, during=None, stall=0):
-    run = await planned_run(dut, cfg, case, pulses, salt=salt, crossings=crossings, stall=stall)
+async def play(dut, cfg, case, pulses, *, salt, crossings, during=None, stall=0, tail=120):
+    run = await planned_run(dut, cfg, case, pulses, salt=salt, crossings=crossings, stall=stall, tail=tail)
     await arm(run)
     if during is not None:
         await during(run)
@@ -63,7 +63,7 @@ async def delay_across_bc0(dut):
     expect(failures, kinds(events) == ["normal"] * 2, f"calibration events {kinds(events)}")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=2, CAL_COUNT_A__READ_OUT=2, CAL_COUNT_C__SKIPPED=0,
                      CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -82,7 +82,7 @@ async def delay_over_two_orbits(dut):
     expect(failures, kinds(events) == ["normal"] * 2, f"calibration events {kinds(events)}")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=2, CAL_COUNT_A__READ_OUT=2, CAL_COUNT_C__SKIPPED=0,
                      CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=800, timeout_unit="us")
@@ -100,7 +100,7 @@ async def delay_past_max_latency(dut):
     expect(failures, all(e.record.status == 0 for e in events), "a calibration event read a stale record")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=2, CAL_COUNT_A__READ_OUT=2, CAL_COUNT_B__MISSED=0,
                      CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -123,7 +123,7 @@ async def delay_equal_to_period(dut):
     expect(failures, kinds(events) == ["normal"] * 3, f"calibration events {kinds(events)}")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=3, CAL_COUNT_A__READ_OUT=3, CAL_COUNT_C__SKIPPED=0,
                      CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -147,7 +147,7 @@ async def fire_bunch_beyond_orbit(dut):
            f"calibration events {kinds(calibration_events(model))}")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=2, CAL_COUNT_C__SKIPPED=4, CAL_COUNT_B__MISSED=0,
                      CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -168,7 +168,7 @@ async def firing_while_pending(dut):
     expect(failures, kinds(calibration_events(model)) == ["normal"] * 3,
            f"calibration events {kinds(calibration_events(model))}")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=3, CAL_COUNT_C__SKIPPED=2, CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -191,7 +191,8 @@ async def settings_before_read(dut):
         await write_at(run, first + 3, "CAL_FIRE", FIRE_BUNCH=moved, DELAY=DELAY)
         await write_at(run, first + 4, "CAL_CFG", STEPS=2, ZS_MODE=0, PERIOD=1)
 
-    run, model, failures = await play(dut, setup(), case, pulses, salt=407, crossings=420, during=during)
+    run, model, failures = await play(dut, setup(), case, pulses, salt=407, crossings=420, during=during,
+                                      tail=320)
     events = calibration_events(model)
     expect(failures, kinds(events) == ["normal"] * 3, f"calibration events {kinds(events)}")
     if events and events[0].slot is not None:
@@ -200,7 +201,7 @@ async def settings_before_read(dut):
         kept = sum(len(r[0].kept) for r in events[0].slot.result.values())
         expect(failures, kept == 32 * 25, f"the first calibration event keeps {kept} channels")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=3, CAL_COUNT_A__READ_OUT=3, CAL_STATUS__DONE=1)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
@@ -208,7 +209,8 @@ async def count_and_steps_lowered(dut):
     """A looped sequence of four steps of two pulses: a step's COUNT lowered to 1 at pulse 1 ends the step
     at the next firing, and STEPS lowered to 1 at step 1 ends the pass at the next firing."""
     steps = [Step(0x100 * (j + 1), 2, 1 << (4 * j)) for j in range(4)]
-    case = Case(CalSetup(steps, loop=True, fire_bunch=FIRE_BUNCH, delay=DELAY), stop=START + 13 * ORBIT + 96)
+    case = Case(CalSetup(steps, loop=True, fire_bunch=FIRE_BUNCH, delay=DELAY, zs_mode=GLOBAL),
+                stop=START + 13 * ORBIT + 96)
     order = [(0, 0), (0, 1), (1, 0), (1, 1), (2, 0), (2, 1), (3, 0), (3, 1),
              (0, 0), (0, 1), (1, 0), (1, 1), (0, 0), (0, 1)]
     pulses = pulse_list([(START + FIRE_BUNCH + ORBIT * k, step, number, 0x100 * (step + 1), 1 << (4 * step))
@@ -220,12 +222,12 @@ async def count_and_steps_lowered(dut):
         await stop(run, case.stop)
 
     run, model, failures = await play(dut, setup(), case, pulses, salt=408, crossings=START + 15 * ORBIT,
-                                      during=during)
+                                      during=during, tail=320)
     expect(failures, kinds(calibration_events(model)) == ["normal"] * len(order),
            f"calibration events {kinds(calibration_events(model))}")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=len(order), CAL_COUNT_A__READ_OUT=len(order),
                      CAL_STATUS__PASS=3, CAL_STATUS__RUNNING=0, CAL_STATUS__DONE=0)
-    report(failures)
+    conclude(run, failures)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -259,4 +261,4 @@ async def stop_with_pending(dut):
     expect(failures, len(calibration.firings) == 2, f"{len(calibration.firings)} firings after the stop")
     expect_registers(run, failures, CAL_COUNT_A__FIRED=2, CAL_COUNT_A__READ_OUT=2, CAL_STATUS__PENDING=0,
                      CAL_STATUS__DONE=0, CAL_STATUS__RUNNING=0, IRQ_STATUS__CAL_DONE=0)
-    report(failures)
+    conclude(run, failures)

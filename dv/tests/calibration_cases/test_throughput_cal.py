@@ -2,8 +2,9 @@ import cocotb
 
 from bench import (
     CalSetup, Case, CentralTrigger, FrontEnd, Step, arm, calibration_events, check_pulses, check_registers,
-    compare_schedule, physics_l1as, read_test_pulse, report,
+    compare_schedule, physics_l1as, read_test_pulse, stop,
 )
+from cases import conclude
 from gt_model.fragments import LOST, NORMAL
 from gt_model.timing import ECR
 from harness import run_seed
@@ -48,6 +49,8 @@ async def throughput_with_calibration(dut):
     async def started(run):
         run.case = case
         await arm(run)
+        # the looped sequence ends before the modelled cycles do, with its last crossing pending
+        cocotb.start_soon(stop(run, case.pulses[-1].fire + 4))
 
     throttle, high_water, run = await throughput(
         dut, "selective, minimal 110, calibration every 512 crossings", mode=2, minimal=110, salt=salt,
@@ -73,4 +76,4 @@ async def throughput_with_calibration(dut):
         failures.append(f"occupancy high-water {high_water} beats")
     if lost:
         failures.append(f"{lost} fragments lost")
-    report(failures)
+    conclude(run, failures)
