@@ -815,10 +815,10 @@ builds whatever the sequencer's internal structure.
      - ``CMD.CAL_STOP`` four crossings after a firing: ``PENDING`` read after the stop, the pending
        L1A marked, no later firing and no ``DONE``
    * - ``hist_mask_on``, ``hist_mask_off``
-     - histogram run with auto-align and a 0x100 test pulse on links 12 to 15 two crossings before
-       the end of a 12-crossing gap, with ``HIST_MASK`` over bunches 95 to 99 and without it. With the
-       mask the model gives the phases and delays of the same traffic without pulses, and without it
-       phase 98 and delay 2 on the pulsed links. ``HIST_PHASE``, ``HIST_STATUS``, ``HIST_NO_GAP``,
+     - histogram run with auto-align, a window from bunch 64 and a 0x100 test pulse on links 12 to 15
+       two crossings before the end of a 12-crossing gap, with ``HIST_MASK`` over bunches 95 to 99 and
+       without it. With the mask the model gives the phases and delays of the same traffic without
+       pulses, and without it a phase two positions early and a delay of 2 on the pulsed links. ``HIST_PHASE``, ``HIST_STATUS``, ``HIST_NO_GAP``,
        ``HIST_OUT_OF_RANGE`` and the staged and active ``LINK_DELAY`` words are read and compared
    * - ``reset``
      - ``rst_n`` with a crossing pending in a looped sequence, ``CMD.CAL_START`` set up in the first

@@ -17,10 +17,13 @@ GAP = 12
 FIRE_BUNCH = GAP_END - 3
 PULSED = 0x0000_F000
 MASK = dict(START=GAP_END - 5, LENGTH=5)
+# The window ends mid-orbit, so that the result is staged well before the BC0 that applies it.
+WINDOW_START = 64
+PHASE = (GAP_END - WINDOW_START) % ORBIT
 HIST_START = 2 * ORBIT + 4
-READ = 5 * ORBIT + 60
-CROSSINGS = 6 * ORBIT
-HIST = DirectConfig(hist_auto_align=True, hist_orbits=2, hist_window_start=0, hist_gap_len=8,
+READ = 6 * ORBIT + 20
+CROSSINGS = 7 * ORBIT
+HIST = DirectConfig(hist_auto_align=True, hist_orbits=2, hist_window_start=WINDOW_START, hist_gap_len=8,
                     hist_near_empty=0, hist_occ_level=16)
 RESULTS = [("HIST_STATUS", 0)] + [("HIST_PHASE", i) for i in range(8)] + [("HIST_NO_GAP", 0), ("HIST_OUT_OF_RANGE", 0)]
 
@@ -76,7 +79,7 @@ async def hist_run(dut, masked, salt):
                  phases, histogram.phases, reference.phases, histogram.result_delays, reference.result_delays)
     if phases != histogram.phases:
         failures.append(f"HIST_PHASE {phases}, model {histogram.phases}")
-    if not histogram.done or set(reference.phases) != {GAP_END} or any(reference.no_gap):
+    if not histogram.done or set(reference.phases) != {PHASE} or any(reference.no_gap):
         failures.append(f"the run without pulses found phases {reference.phases}, no gap {reference.no_gap}")
     return run, model, histogram, reference, failures
 
@@ -98,9 +101,9 @@ async def mask_off(dut):
     run, model, histogram, reference, failures = await hist_run(dut, False, 602)
     wrong = [link for link in range(32) if histogram.phases[link] != reference.phases[link]]
     pulsed = [link for link in range(32) if (PULSED >> link) & 1]
-    if wrong != pulsed or any(histogram.phases[link] != GAP_END - 2 for link in pulsed):
+    if wrong != pulsed or any(histogram.phases[link] != PHASE - 2 for link in pulsed):
         failures.append(f"model without the mask moves the phases of links {wrong} to "
-                        f"{[histogram.phases[l] for l in wrong]}, expected links {pulsed} at {GAP_END - 2}")
+                        f"{[histogram.phases[l] for l in wrong]}, expected links {pulsed} at {PHASE - 2}")
     if histogram.result_delays != {link: 2 if link in pulsed else 0 for link in range(32)}:
         failures.append(f"model without the mask gives delays {histogram.result_delays}")
     conclude(run, failures)
