@@ -38,7 +38,9 @@ async def hist_run(dut, masked, salt):
     seed = run_seed()
     cfg = Setup(orbit_length=ORBIT, latency=LATENCY, zs_mode=1, rin_timeout=64)
     case = Case(CalSetup([Step(0x100, 1, PULSED)], loop=True, fire_bunch=FIRE_BUNCH, delay=DELAY))
-    pulses = central_pulses(case, ORBIT, CROSSINGS - DELAY - 8)
+    # the pulses end before the BC0 that applies the delays, which move the pulse on the links that
+    # the run without the mask misaligns
+    pulses = central_pulses(case, ORBIT, 6 * ORBIT - DELAY - 8)
     marks = {}
 
     def trigger(plan):
