@@ -116,6 +116,7 @@ module gt_top_cal_cov
   logic [            3:0] steps_active;
   logic [CAL_PULSE_W-1:0] count_active;
   logic                   hist_mask_enable;
+  logic                   period_one;
 
   assign delay_active = fire_active_q[CAL_FIRE_DELAY_LSB+:CAL_FIRE_DELAY_W] == '0 ? CAL_DELAY_W'(1)
       : fire_active_q[CAL_FIRE_DELAY_LSB+:CAL_FIRE_DELAY_W];
@@ -123,6 +124,7 @@ module gt_top_cal_cov
   assign orbit_length = orbit_active_q[12:0] < 13'(ORBIT_LEN_MIN) ? 13'(ORBIT_LEN_MIN)
       : orbit_active_q[12:0] > 13'(ORBIT_LEN_MAX) ? 13'(ORBIT_LEN_MAX) : orbit_active_q[12:0];
   assign steps_active = cfg_active_q[CAL_CFG_STEPS_LSB+:CAL_CFG_STEPS_W];
+  assign period_one = cfg_active_q[CAL_CFG_PERIOD_LSB+:CAL_CFG_PERIOD_W] <= CAL_CFG_PERIOD_W'(1);
   assign count_active = step_active_q[step_index][CAL_STEP_COUNT_LSB+:CAL_STEP_COUNT_W];
   assign hist_mask_enable = hist_mask_active_q[HIST_MASK_ENABLE_LSB];
 
@@ -210,8 +212,9 @@ module gt_top_cal_cov
   // firings skipped
   c_cal_fire_bunch_past_orbit :
   cover property (armed_q && fc_strobe_i && fc_cmd_i[FC_BC0] && 13'(fire_bunch_active) >= orbit_length);
+  // with PERIOD 1 every orbit is a firing orbit, so the firing bunch is a firing due
   c_cal_fire_due_while_pending :
-  cover property (armed_q && pending_q && !cal_crossing && fc_strobe_i
+  cover property (armed_q && period_one && pending_q && !cal_crossing && fc_strobe_i
                   && next_bunch == 13'(fire_bunch_active));
 
   // settings changed while a sequence runs
