@@ -586,7 +586,7 @@ The calibration word is ``{5'b0, step[2:0], pulse[7:0], 4'b0, amplitude[11:0]}``
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
 
-``CAL_STATUS`` shows ``ARMED`` from the start command until the start crossing, ``RUNNING`` from the start crossing until the sequence ends or is stopped, ``DONE`` from the end of a single sequence until the next start command, ``PENDING`` while a calibration crossing is pending, and the step and pulse number of the next firing (0 and 0 from the last firing of a single sequence on), with ``PASS``. The five counters ``FIRED``, ``READ_OUT``, ``REFUSED``, ``MISSED`` and ``SKIPPED`` are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
+``CAL_STATUS`` shows ``ARMED`` from the phase 3 at which the start command takes effect until the start crossing, ``RUNNING`` from the start crossing until the sequence ends or is stopped, ``DONE`` from the end of a single sequence until the next start command, ``PENDING`` while a calibration crossing is pending, and the step and pulse number of the next firing (0 and 0 from the last firing of a single sequence on), with ``PASS``. The five counters ``FIRED``, ``READ_OUT``, ``REFUSED``, ``MISSED`` and ``SKIPPED`` are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
 
 Readout links
 -------------

@@ -153,10 +153,18 @@ class CalibrationModel:
                 items.append((decide, 1, "crossing", index))
             else:
                 items.append((following, 1, "cut", index))
+        # a start or stop acts at the next decision after its write, the counter clear at once
+        decisions = sorted(item[0] for item in items if item[2] == "crossing")
         for cycle, address, data, strobe in self.registers.writes:
             if address == CMD_ADDRESS:
                 mask = sum(0xFF << (8 * b) for b in range(4) if (strobe >> b) & 1)
-                items.append((cycle, 2, "command", REGS["CMD"].decode(data & mask)))
+                fields = REGS["CMD"].decode(data & mask)
+                if fields["COUNTER_CLEAR"]:
+                    items.append((cycle, 2, "command", dict(fields, CAL_START=0, CAL_STOP=0)))
+                if fields["CAL_START"] or fields["CAL_STOP"]:
+                    position = bisect.bisect_right(decisions, cycle)
+                    acts = decisions[position] if position < len(decisions) else cycle + CYCLES_PER_XING
+                    items.append((acts, 0, "command", dict(fields, COUNTER_CLEAR=0, written=cycle)))
         items.sort(key=lambda item: item[:2])
         self.state = State()
         self.checked = -1
@@ -193,7 +201,7 @@ class CalibrationModel:
             state.armed = state.running = state.last_fired = False
             state.trigger = None
         elif fields["CAL_START"]:
-            state.armed, state.armed_at, state.trigger = True, cycle, None
+            state.armed, state.armed_at, state.trigger = True, fields.get("written", cycle), None
             state.running = state.last_fired = state.done = False
             state.step = state.pulse = state.passes = 0
 
@@ -206,7 +214,8 @@ class CalibrationModel:
         if state.armed and state.trigger is None:
             for position in range(self.checked + 1, index + 1):
                 earlier = self.crossings[position]
-                if earlier.commands & (ECR | RESYNC) and earlier.start > state.armed_at:
+                # a strobe from the cycle before the write completes on counts
+                if earlier.commands & (ECR | RESYNC) and earlier.start >= state.armed_at - 1:
                     state.trigger = position
                     break
         self.checked = index
