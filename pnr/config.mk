@@ -52,10 +52,13 @@ ifeq ($(PNR_TOP),gt_evb)
 endif
 
 # The latency buffer's input ports need hold buffers for a clock tree of up to 615 ps at WC,
-# and at 20 ps the repair reached its buffer limit with paths still short, so it aims at
-# 10 ps here.
+# and at 20 ps the repair reached its buffer limit with paths still short. With the
+# registered descriptor, the read data of an L1A FIFO macro into the descriptor register
+# then missed hold at WC by 13.4 ps at a margin of 10 ps, so the repair aims at 30 ps and
+# a second repair after the clock tree may use more buffers.
 ifeq ($(PNR_TOP),gt_l1b)
-  export HOLD_SLACK_MARGIN = 10
+  export HOLD_SLACK_MARGIN = 30
+  export HOLD_BUFFER_PERCENT = 40
 endif
 
 # the strip map and the FIR engines need more room for wires than 50 percent leaves
