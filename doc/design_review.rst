@@ -278,3 +278,71 @@ The plan of channel timing was reviewed against the requirements and the release
      - medium
      - A resync empties the decision pipeline.
      - ``make model``, ``readout_timing_cases`` (``resync_in_pipeline``)
+
+Review of the channel-timing landing
+------------------------------------
+
+The landed channel timing was read again with its layouts and its closure. These cases held for that tree and were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The descriptor of gt_l1b and the close valid of gt_rin left their units through logic after a register (the timing broadcast and its resync), so in a chip they would cross three units in one cycle, and the unit layouts had to give five event-builder inputs 56 percent of the period.
+     - medium
+     - The descriptor and its valid leave gt_l1b from an output register with the pop handshake, and the close valid leaves gt_rin straight from its register. The event builder drops a close in a resync cycle itself. Only the meta word and the read grant, which answer a request in its own cycle, keep a larger input delay, at 52 percent.
+     - every readout test against the model, ``evb_slots``, ``rin_slots``, ``l1b_order`` and ``l1b_classes`` (``make formal``), the port check of ``make pnr``
+   * - A packet cut by a header marker a few words in can follow two packets of its link whose channel decisions are still in flight, a third deciding packet that the event-slot model did not hold.
+     - low
+     - The model holds three deciding packets per link, and a deeper variant holds four L1As in flight. No violation was found. The checker rule that no close may meet a waiting close of its link was too strict for a close with an error, which carries no sums, and now applies to closes with data only.
+     - ``make model``, ``readout_third_packet``
+   * - Mutant m52 was waived on an argument, because its equivalence run paired the builder's accumulator registers by name.
+     - low
+     - A miter of the product builder and the mutated copy proves their outputs equal in every cycle.
+     - ``make mutant-proofs``
+
+Calibration sequencer
+---------------------
+
+The plan of the calibration sequencer was reviewed against the requirements and the released specification before its RTL was written. Each case below held for the first plan and was fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At a latency of 500 the pulse fired at crossing F is read by the L1A at about F + 500, beyond a DELAY of at most 255, so the pulse is taken as physics and the marked L1A has no pulse.
+     - high
+     - ``DELAY`` is 1 to 1,023 and is the latency plus the front end's pulse offset. The test front end carries the pulse through its own latency, so a wrong ``DELAY`` gives a fragment without the pulse.
+     - ``calibration_cases_delay_past_max_latency`` (``DELAY`` 962 at a latency of 960), the pulse checked in the channels and the trigger block of every calibration fragment
+   * - With ``PERIOD`` 2 a start written one orbit later on one tile than on the others makes that tile fire in the other orbits, so none of its pulses meets an L1A.
+     - high
+     - A start only arms the sequencer, which begins at the first orbit start after the next ECR or resync, the command at which the central trigger starts its own schedule.
+     - ``calibration_start_mid_orbit``, the central trigger's own copy of the schedule in every calibration test
+   * - A tile that repeats a refused pulse injects pulse p - 1 while the others inject p, mixes steps in one event and never ends.
+     - medium
+     - The schedule advances on every firing, whatever the outcome. The read-out, refused, missed and skipped counters and the calibration word let software run pulses again.
+     - ``calibration_busy``, ``calibration_fifo_full``, ``calibration_missed``, ``calibration_early_late``
+   * - With repeats, a resync just after a step advanced flushes its last event while the count already took it, or makes duplicates.
+     - medium
+     - Removed with the case above. A resync changes neither the schedule nor a pending crossing.
+     - ``calibration_resync``
+   * - The calibration load was given as 0.30 at 256 crossings per firing, where it is 0.40, and at 128 crossings it exceeds the output capacity with physics on top.
+     - low
+     - The load is 104 / (``PERIOD`` x N). Calibration with suppression off beside 1 MHz physics needs at least 256 crossings per firing, and the throughput run uses 512.
+     - ``calibration_cases_throughput`` and its long run
+   * - With N = 128, ``PERIOD`` 1 and ``DELAY`` 128 the calibration crossing of one pulse is the firing crossing of the next, so every other firing is skipped as pending.
+     - low
+     - A calibration crossing is decided before a firing in the same crossing.
+     - ``calibration_cases_delay_equal_to_period``, ``cal`` (unit test), the proof ``cal_record``
+   * - A ``DELAY`` across BC0 with a new amplitude staged reports the new amplitude for a pulse fired with the old one, and ``STEPS`` or a count lowered below the current position makes an equality test never match.
+     - low
+     - The firing latches step, pulse, amplitude and mask into the pending record, and the step and sequence ends compare as at least.
+     - ``calibration_cases_settings_before_read``, ``calibration_cases_count_and_steps_lowered``, ``calibration_cases_delay_across_bc0``
