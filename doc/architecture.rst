@@ -1,7 +1,7 @@
 Giau-TRC microarchitecture
 ==========================
 
-The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into twelve units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
+The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into thirteen units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
 
 Units
 -----
@@ -45,6 +45,10 @@ Units
    * - gt_ttx
      - 1
      - three trigger output lanes with CRC-16 and the fixed pad
+     - flops
+   * - gt_cal
+     - 1
+     - calibration sequence, test-pulse port, pending calibration crossing and its mark
      - flops
    * - gt_l1b
      - 1

@@ -26,7 +26,7 @@ A missing report, section or figure, a line that cannot be read and a check that
 Units
 -----
 
-Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units. All twelve fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
+Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units, and for ``gt_cal`` that of its own synthesis. All thirteen fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -40,6 +40,10 @@ Every unit type is synthesized alone, and the cell counts below are those of the
      - 807
      -
      - timing, throttle and counters, the smallest control unit
+   * - gt_cal
+     - 1,025
+     -
+     - calibration sequencer, counters and compares only
    * - gt_lrx
      - 1,345
      -
@@ -414,10 +418,10 @@ Besides the block's port delays, the SDC has the exceptions below, each with its
      - outputs of ``gt_tcd``, ``gt_tet``, ``gt_srp``, ``gt_clu``, ``gt_csr``, ``gt_rin`` and ``gt_bxa`` that drive those inputs
      - -180, -180, -180, -180, -210, -140 and -160
      - the sending unit's own tree is shorter than the launching latency that the receiver assumes, so its hold repair delays these outputs
-   * - maximum input delay of 56 percent of the period
-     - ``l1b_evb_desc``, ``l1b_evb_desc_valid``, ``rin_evb_meta``, ``rin_evb_rd_gnt`` and ``rin_evb_close_valid`` of ``gt_evb``
-     - 1458.2
-     - each comes through logic of the sending unit: the descriptor after a late register of ``gt_l1b``, the meta word and the read grant as answers of ``gt_rin`` to requests of ``gt_evb`` in the same cycle, and the close valid from the timing record through ``gt_rin``. The port check in `Layout of the channel-timing RTL`_ gives latest arrivals of 1082.7 to 1397.1 ps at WC
+   * - maximum input delay of 52 percent of the period
+     - ``rin_evb_meta`` and ``rin_evb_rd_gnt`` of ``gt_evb``
+     - 1354.1
+     - both are answers of ``gt_rin`` to requests of ``gt_evb`` in the same cycle, so they come through logic of the sending unit. Their latest arrivals at WC were 1193.4 ps and 1172.8 ps in `Layout of the channel-timing RTL`_. The descriptor of ``gt_l1b`` and the close valid of ``gt_rin`` leave registers and have the normal budget since the layout of the calibration RTL
 
 Results
 -------

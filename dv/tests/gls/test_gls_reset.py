@@ -13,6 +13,7 @@ CONTROL_OUTPUTS = [
     "pslverr",
     "irq_o",
     "tt_valid_o",
+    "tp_valid_o",
 ] + [f"halo_{port}_out_valid_o" for port in ("n", "ne", "e", "se", "s", "sw", "w", "nw")]
 
 DATA_INPUTS = [

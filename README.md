@@ -1,6 +1,6 @@
 # Giau-TRC
 
-Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crystal calorimeter towers. It takes 32 trigger links and 32 readout links, sends fixed-latency trigger primitives with quadrant sums, a total energy and its window bits on two trigger lanes and up to eight electron and photon candidates on a third, and builds one selectively zero-suppressed fragment per Level-1 accept on a 128-bit AXI4-Stream, with an amplitude-weighted time per readout channel that can flag or drop out-of-time channels. The design is synthesizable SystemVerilog for one 384 MHz clock in ASAP7.
+Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crystal calorimeter towers. It takes 32 trigger links and 32 readout links, sends fixed-latency trigger primitives with quadrant sums, a total energy and its window bits on two trigger lanes and up to eight electron and photon candidates on a third, and builds one selectively zero-suppressed fragment per Level-1 accept on a 128-bit AXI4-Stream, with an amplitude-weighted time per readout channel that can flag or drop out-of-time channels. A calibration sequencer fires test pulses into the front ends in the orbit gaps and marks the events that read them out. The design is synthesizable SystemVerilog for one 384 MHz clock in ASAP7.
 
 ```
  trigger links x32                                              trigger lanes x3
@@ -15,16 +15,18 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
  ---> gt_rin x32 (match, suppress, derandomize) ---> gt_evb (builders, filter, output) ---> AXI4-Stream
                                                                         ^
  APB4 <---> gt_csr (shadow registers, scrub, counters, spy buffer) -----+
+
+ timing ---> gt_cal (calibration sequencer) ---> test pulse port, calibration marks to gt_l1b
 ```
 
 ## Release status
 
-Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then two items of the later work have been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
+Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then three items of the later work have been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
 
 ## Features
 
 - Trigger link framing that tests every word position at once, locks on three good frames, moves the lock at once after a word slip and zeroes bad frames without shifting the timing.
-- Per-link delays of 0 to 15 crossings, bunch-count checks and histogram-based phase measurement with auto-align, with a window that may cross BC0.
+- Per-link delays of 0 to 15 crossings, bunch-count checks and histogram-based phase measurement with auto-align, with a window that may cross BC0 and a mask window that keeps test pulses in the gap out of the measurement.
 - 20 time-shared FIR engines (6 signed taps, 5-tap mode) with a peak finder, strip map, tower Et, fine-grain ratio without division and 16-segment compression.
 - Quadrant and total sums with offset and window bits, and three trigger lanes with CRC-16 at a fixed latency.
 - A cluster finder with local-maximum seeds, full-width 3 x 3 energies, 2 x 2 cores and an isolation compare without division, whose up to eight candidates per crossing leave on the third lane with the primitives and are kept in the latency buffer and in a candidate block of every normal fragment.
@@ -33,6 +35,7 @@ Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives 
 - Readout packet checks, two-threshold selective zero suppression, kept-peak sums and SECDED derandomizers.
 - Channel timing in every readout input: pedestal-subtracted amplitude and weighted sum per channel without division, a window in 1/32 of a sample, flag and suppress modes that never drop a channel judged at the minimal threshold, of a forced tower or of the force mask, a three-entry channel buffer, and timing words in version 2 fragments.
 - Four row builders that publish only after the readout energy filter has decided, and an output handler with CRC-32 trailers, backpressure and truncation at resync.
+- A calibration sequencer of eight steps (amplitude, tower mask, 1 to 255 pulses each), once or in a loop, that starts from the central system's ECR or resync, fires a test pulse at a programmable bunch every PERIOD orbits, keeps one calibration crossing pending DELAY crossings later, and marks the L1A in it as a calibration event, read out with its own suppression mode, never rejected by the filter and counted as read out, refused or missed.
 - A throttle with warning and busy levels that have hysteresis, and FULL and OUT_OF_SYNC states that hold until resync.
 - APB4 registers with one wait state, staging, active and last-applied copies, parity scrub with the last applied copy in use while a word is bad, error counters and a spy buffer.
 
@@ -95,7 +98,8 @@ Every fragment of every top-level readout run is compared beat for beat with the
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
 - The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (3.8 ps in `gt_csr`, 7.0 ps in `gt_rin`, 7.2 ps in `gt_srp`).
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Its cover run reaches a full run queue and a run merge in cycle 19. A deeper bound and an unbounded proof with lemmas on the run queue took longer than the 3 minutes allowed for one proof. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
-- The event-slot model runs with 3 L1As in flight and at most two packets per link with channel decisions in flight. A third packet on one link, which a packet cut by a header marker a few words in can bring, is not modeled (doc/event_protocol.rst).
-- Mutant m31 is waived rather than listed as proved. The proof `l1b_m31` (`make formal`) shows it equal to the product, but `make mutant-proofs` runs equivalence configurations only. The guard it changes in `gt_l1b_slots` is kept, and `l1b_flags` proves that it never holds a broadcast back, because a slot's flags are always committed before its broadcast.
+- The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
+- With a histogram window that ends at the last bunch of the orbit, auto-align applies its delays at the second BC0 after the run instead of the next one that the specification names. A probe of the calibration mask runs showed it (orbit 128, window start 0, two orbits, `HIST_STATUS` 0x2 and unchanged delays one crossing after the expected BC0). The mask runs now start their window mid-orbit, and no test in the suite covers the case.
+- Mutant m31 is waived rather than listed as proved. The proof `l1b_m31` (`make formal`) shows it equal to the product, but it was not split into the prove and search tasks that `make mutant-proofs` runs for a miter. The guard it changes in `gt_l1b_slots` is kept, and `l1b_flags` proves that it never holds a broadcast back, because a slot's flags are always committed before its broadcast.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
