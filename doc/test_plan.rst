@@ -156,6 +156,9 @@ Trigger links and alignment
    * - histogram run to its end
      - ``gt_bxa_cov.c_hist_run_end``
      - ``bxa_hist``, ``trigger_hist``
+   * - masked capture inside the histogram window
+     - ``gt_bxa_cov.c_hist_mask_inside_window``
+     - ``bxa_hist``, ``calibration_cases_hist_mask_on``
 
 Cluster finder
 --------------
@@ -902,10 +905,15 @@ Measured coverage
      - Branches
      - %
    * - bxa
-     - 273 of 276
-     - 98.9
-     - 113 of 117
-     - 96.6
+     - 283 of 286
+     - 99.0
+     - 117 of 121
+     - 96.7
+   * - cal
+     - 163 of 163
+     - 100.0
+     - 68 of 68
+     - 100.0
    * - clu
      - 230 of 231
      - 99.6
@@ -917,20 +925,20 @@ Measured coverage
      - 42 of 44
      - 95.5
    * - csr
-     - 645 of 645
-     - 100.0
-     - 184 of 184
-     - 100.0
+     - 697 of 698
+     - 99.9
+     - 188 of 189
+     - 99.5
    * - evb
-     - 884 of 887
+     - 894 of 897
      - 99.7
      - 356 of 357
      - 99.7
    * - l1b
-     - 441 of 442
-     - 99.8
-     - 184 of 188
-     - 97.9
+     - 466 of 466
+     - 100.0
+     - 197 of 200
+     - 98.5
    * - lrx
      - 78 of 78
      - 100.0
@@ -957,7 +965,7 @@ Measured coverage
      - 21 of 21
      - 100.0
    * - top
-     - 38 of 38
+     - 46 of 46
      - 100.0
      - 4 of 4
      - 100.0
@@ -972,12 +980,12 @@ Measured coverage
      - 35 of 35
      - 100.0
    * - all
-     - 3,808 of 3,827
+     - 4,076 of 4,095
      - 99.5
-     - 1,395 of 1,407
-     - 99.1
+     - 1,484 of 1,496
+     - 99.2
 
-``rtl/pkg`` holds no code that Verilator counts. All 128 cover points were hit. The points left
+``rtl/pkg`` holds no code that Verilator counts. All 155 cover points were hit. The points left
 uncovered are the saturation of a gap-detector run length, the histogram's reduction of a window
 start beyond the orbit length and its orbit-length clamps, a saturated owed count and the merge of
 two lost or flushed runs in the latency buffer's run queue, and the default arm of the output
