@@ -1799,6 +1799,215 @@ The port check on these layouts then failed for one connection: ``l1b_evb_desc``
 
 The feature adds 4,743 cells and 1,093 registers to each readout input in its own synthesis (6,579 cells and 1,397 registers on commit bc6b33c, 11,322 and 2,490 on commit 1b2b2ed), and the laid-out ``gt_rin`` grows from 8,904 to 14,461 cells. The least hold margins left at BC are 3.8 ps in ``gt_csr``, 7.0 ps in ``gt_rin`` and 7.2 ps in ``gt_srp``.
 
+Layout of the calibration RTL
+-----------------------------
+
+All thirteen units were laid out on the RTL of commit b099ca2, which holds the calibration sequencer ``gt_cal``, the histogram mask, the calibration registers and calibration events in ``gt_l1b`` and ``gt_evb``, and the descriptor and close valid that now leave ``gt_l1b`` and ``gt_rin`` from registers. ``gt_cal``, ``gt_rin``, ``gt_l1b``, ``gt_bxa``, ``gt_csr`` and ``gt_evb`` ran in one ``make pnr`` on four threads, and the other seven units one after another with ``make pnr-unit`` on three threads beside it, on a machine shared with simulation and equivalence jobs. In the first attempt ``gt_l1b`` missed hold at WC by 13.4 ps, from the read data of an L1A FIFO macro into the new descriptor register (``u_events.desc_q[577]``), with its repair aiming at 10 ps. In the second attempt (commit 1634181) the repair aims at 30 ps and a second repair after the clock tree may add buffers up to 40 percent of the cells, and ``gt_l1b`` passes. Every unit passes ``pnr/check.py``, and every routed netlist was proved equal to its RTL. The later commits of this tree change no RTL and no setting of another unit.
+
+The port check on these thirteen layouts passes for all 28 connections. The descriptor of ``gt_l1b`` now arrives at ``gt_evb`` at 734.0 ps at WC against the normal budget of 781.2 ps, where it came at 1397.1 ps through logic before, and the close valid of ``gt_rin`` at 466.9 ps. The meta word and the read grant, the two inputs left at 52 percent of the period, arrive at 1219.3 ps and 1164.3 ps. The least margins are 8.7 ps early at BC on ``rin_evb_close`` and 47.2 ps late at WC on ``l1b_evb_desc``. The calibration mark that ``gt_cal`` gives ``gt_l1b`` is not among the inputs with a launching latency, so the check does not follow it (see the known issues of the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 8 7 7 7 7 5 6 6 9
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - ``gt_tcd``
+     - 1,623
+     - 0
+     - 197
+     - 82
+     - 548.5
+     - 29.2
+     - 778.7
+     - 17.5
+     - 0
+     - yes
+     - 0.7
+     - equivalent
+   * - ``gt_lrx``
+     - 1,625
+     - 0
+     - 239
+     - 58
+     - 1490.5
+     - 38.7
+     - 1653.5
+     - 19.2
+     - 0
+     - yes
+     - 0.9
+     - equivalent
+   * - ``gt_tet``
+     - 6,137
+     - 0
+     - 765
+     - 73
+     - 869.8
+     - 39.7
+     - 1339.4
+     - 18.2
+     - 0
+     - yes
+     - 0.8
+     - equivalent
+   * - ``gt_ttx``
+     - 7,681
+     - 0
+     - 997
+     - 69
+     - 1322.7
+     - 63.3
+     - 1606.6
+     - 19.3
+     - 0
+     - yes
+     - 0.8
+     - equivalent
+   * - ``gt_cal``
+     - 1,743
+     - 0
+     - 218
+     - 70
+     - 816.8
+     - 27.0
+     - 908.6
+     - 20.6
+     - 0
+     - yes
+     - 0.8
+     - equivalent
+   * - ``gt_rin``
+     - 14,353
+     - 1
+     - 3,393
+     - 44
+     - 432.6
+     - 66.5
+     - 721.6
+     - 8.7
+     - 0
+     - yes
+     - 0.9
+     - equivalent
+   * - ``gt_srp``
+     - 37,553
+     - 0
+     - 4,691
+     - 67
+     - 817.3
+     - 65.8
+     - 1327.8
+     - 7.2
+     - 0
+     - yes
+     - 1.6
+     - equivalent
+   * - ``gt_clu``
+     - 40,030
+     - 0
+     - 5,150
+     - 60
+     - 682.9
+     - 59.0
+     - 1370.2
+     - 14.0
+     - 0
+     - yes
+     - 1.9
+     - equivalent
+   * - ``gt_l1b``, first attempt
+     - 66,999
+     - 20
+     - 59,447
+     - 53
+     - 380.9
+     - -13.4
+     - 1133.8
+     - 16.2
+     - 0
+     - yes
+     - 3.3
+     - equivalent
+   * - ``gt_l1b``, second attempt
+     - 72,058
+     - 20
+     - 59,892
+     - 53
+     - 546.9
+     - 44.3
+     - 1213.0
+     - 24.3
+     - 0
+     - yes
+     - 5.6
+     - equivalent
+   * - ``gt_csr``
+     - 171,109
+     - 2
+     - 27,268
+     - 57
+     - 856.1
+     - 67.5
+     - 1349.6
+     - 2.8
+     - 0
+     - yes
+     - 5.2
+     - equivalent
+   * - ``gt_evb``
+     - 296,883
+     - 8
+     - 58,071
+     - 85
+     - 632.9
+     - 118.5
+     - 968.0
+     - 39.4
+     - 0
+     - yes
+     - 10.7
+     - equivalent
+   * - ``gt_bxa``
+     - 251,543
+     - 1
+     - 35,543
+     - 63
+     - 358.3
+     - 59.2
+     - 687.8
+     - 18.6
+     - 0
+     - yes
+     - 8.4
+     - equivalent
+   * - ``gt_tpg``
+     - 338,312
+     - 0
+     - 45,426
+     - 44
+     - 561.9
+     - 42.1
+     - 1227.2
+     - 14.7
+     - 0
+     - yes
+     - 23.5
+     - equivalent
+
+``gt_cal`` takes 1,743 cells after layout. It states no launching latency, so its inputs are timed with the chip figures. The least hold margins at BC are now 2.8 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.7 ps in ``gt_rin``.
+
 Not run
 -------
 
