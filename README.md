@@ -76,19 +76,20 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | output occupancy, same run | under 512 beats | high-water mark 91 beats, mean normal fragment 57.1 beats with its timing words | same |
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
+| throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
 | mutants | every row killed or proved equivalent, at most two waived | 50 live rows, 10 drawn from the cluster finder and 10 from the lines changed for channel timing: 42 killed by their tests, 7 proved equivalent (six by eqy, m52 by a SymbiYosys miter of the builder's outputs), 1 waived (m31, whose equivalence `make formal` proves, with its reason in `dv/mutants/waivers.tsv`), and 2 rows left the table because their lines are gone. `make mutant-proofs` took 2 min 6 s, 56 s of it for m52 | `make mutants`, `make mutant-proofs` |
-| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 273,852, 618,073 and 347,598 states (protocol with the ended slot and the decision pipeline of channel timing, output, output at 16 runs), no violation, 8 s, 14 s and 35 s | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 13 of 13 proofs pass (12 unbounded, `l1b_order` bounded at 12 cycles), the cluster finder's seed rule and compaction (`clu_cand`) and the landing of channel decisions in `rin_slots` included, and all 10 cover runs reach their cases (6 min 18 s); L1As, resyncs and ECRs may come in any cycle in `l1b_order` and `l1b_classes` | `make formal` |
-| cells and area, full size | (reported) | 1,132,577 cells (239,969 registers), 292,168 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; 975,108 cells and 210,876 registers before channel timing and the registered configuration outputs | `make synth` |
-| setup slack, slow corner, 384 MHz | no negative slack | +336.8 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +810.2 ps by static timing with ideal clocks | `make synth` |
+| event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, 49 s, 71 s, 22 s and 33 s on a machine at a load average of about 15 | `make model` |
+| formal proofs | every proof passes, a bounded one states its depth | 16 of 16 proofs pass (15 unbounded, `l1b_order` bounded at 12 cycles), the calibration sequencer's single pending record, test pulse and counter pulses (`cal_record`, `cal_pulse`, `cal_counters`) included, and all 11 cover runs reach their cases (6 min 29 s); the registered descriptor and close valid are in `l1b_order`, `l1b_classes`, `evb_slots` and `rin_slots` | `make formal` |
+| cells and area, full size | (reported) | 1,144,889 cells (243,429 registers), 294,520 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; `gt_cal` alone 1,025 cells and 212 registers; 1,132,577 cells and 239,969 registers before the calibration sequencer and the registered hand-offs | `make synth` |
+| setup slack, slow corner, 384 MHz | no negative slack | +403.1 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +801.5 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
 | equivalence, synthesized netlist against the RTL | proved | equivalent on commit 1b2b2ed, whose RTL is the current one, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 13 minutes | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of commit 1b2b2ed, whose RTL is the current one: every control output known in reset and in the 200 cycles after it (`gls_reset`, 3 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 13 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 14 minutes) pass | `make gls` |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| unit layouts of the channel-timing RTL | as above | all 12 unit tops pass on commit 1b2b2ed, `gt_evb` with its second repair setting and the input delays of commit 49c9f12 (worst setup +185.7 ps at WC in `gt_l1b`, worst hold +3.8 ps at BC in `gt_csr`); in the first attempt `gt_evb` missed hold at BC by 20.2 ps; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 28 of 28 connections on the layouts above, `evb_release` into `gt_l1b` with 299.4 ps to spare at WC; with the 52 percent first set, `l1b_evb_desc` arrived 43.0 ps late, and the five through-unit inputs of `gt_evb` now have 56 percent of the period | `make pnr` (`pnr/ports.py`) |
-| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.1% of branches overall; `gt_rin` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 98.9% and 96.6% | `make coverage` |
-| cover points of the test plan | every point hit | 128 of 128 hit, those of the cluster finder and of channel timing included | `make coverage` |
+| unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
+| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 28 of 28 connections on the layouts above, with the descriptor of `gt_l1b` and the close valid of `gt_rin` leaving registers and held to the normal budget (`l1b_evb_desc` at 734.0 ps of 781.2 ps at WC); only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.2% of branches overall; `gt_cal` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.7% (`gt_bxa`) | `make coverage` |
+| cover points of the test plan | every point hit | 155 of 155 hit, those of the calibration sequencer and the histogram mask included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 38.8 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
 Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
@@ -96,10 +97,11 @@ Every fragment of every top-level readout run is compared beat for beat with the
 ## Known issues
 
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
-- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (3.8 ps in `gt_csr`, 7.0 ps in `gt_rin`, 7.2 ps in `gt_srp`).
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (2.8 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.7 ps in `gt_rin`).
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Its cover run reaches a full run queue and a run merge in cycle 19. A deeper bound and an unbounded proof with lemmas on the run queue took longer than the 3 minutes allowed for one proof. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - With a histogram window that ends at the last bunch of the orbit, auto-align applies its delays at the second BC0 after the run instead of the next one that the specification names. A probe of the calibration mask runs showed it (orbit 128, window start 0, two orbits, `HIST_STATUS` 0x2 and unchanged delays one crossing after the expected BC0). The mask runs now start their window mid-orbit, and no test in the suite covers the case.
+- The calibration mark that `gt_cal` gives `gt_l1b` leaves `gt_cal` one AND-OR gate after the crossing start of the timing broadcast, so in the block that path crosses `gt_tcd`, `gt_cal` and `gt_l1b` in one cycle, the kind of path that the registered descriptor and close valid removed from the event builder's inputs. Each unit layout times its part against the normal port budgets, and the port check does not follow the path through `gt_cal`. A register would need the crossing start one cycle ahead, which the timing broadcast does not give for a resync strobe away from phase 0.
 - Mutant m31 is waived rather than listed as proved. The proof `l1b_m31` (`make formal`) shows it equal to the product, but it was not split into the prove and search tasks that `make mutant-proofs` runs for a miter. The guard it changes in `gt_l1b_slots` is kept, and `l1b_flags` proves that it never holds a broadcast back, because a slot's flags are always committed before its broadcast.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
