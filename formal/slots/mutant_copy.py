@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Write a copy of the module that a row of the mutant table changes, with the row's fault applied
-as the mutant run applies it and the module renamed <module>_<id>, so that it can stand beside the
-product module in one proof."""
+as the mutant run applies it and the module renamed <module>_<id>, or the name given after the
+output file, so that it can stand beside the product module in one proof."""
 
 import re
 import sys
@@ -12,7 +12,9 @@ from run import locate, read_tsv, unplaced
 
 
 def main():
-    table, ident, rtl, out = sys.argv[1:]
+    if len(sys.argv) not in (5, 6):
+        sys.exit("usage: mutant_copy.py TABLE ID RTL OUT [MODULE]")
+    table, ident, rtl, out = sys.argv[1:5]
     rows = [row for row in read_tsv(Path(table)) if row["id"] == ident]
     if len(rows) != 1 or rows[0].get("status"):
         sys.exit(f"mutant_copy.py: {ident} is not a live row of {table}")
@@ -27,7 +29,8 @@ def main():
     lines[index] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
 
     module = source.stem
-    text, count = re.subn(rf"^module {module}\b", f"module {module}_{ident}", "".join(lines),
+    name = sys.argv[5] if len(sys.argv) == 6 else f"{module}_{ident}"
+    text, count = re.subn(rf"^module {module}\b", f"module {name}", "".join(lines),
                           flags=re.M)
     if count != 1:
         sys.exit(f"mutant_copy.py: no single module {module} in {source}")

@@ -19,14 +19,14 @@ bmc: depth 24
 smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 mutant_copy.py mutants.tsv m60 rtl gt_cal_m60.sv
-prove: read_slang -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_m60.sv gt_cal_m60_fv.sv --top gt_cal_m60_fv
-bmc: read_slang -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_m60.sv gt_cal_m60_fv.sv --top gt_cal_m60_fv -G CHECK_STATE=0
-prep -top gt_cal_m60_fv
+exec -expect-return 0 -- python3 mutant_copy.py mutants.tsv m60 rtl gt_cal_mutant.sv gt_cal_mutant
+prove: read_slang -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_mutant.sv gt_cal_miter_fv.sv --top gt_cal_miter_fv -G ROW=60
+bmc: read_slang -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_mutant.sv gt_cal_miter_fv.sv --top gt_cal_miter_fv -G ROW=60 -G CHECK_STATE=0
+prep -top gt_cal_miter_fv
 
 [files]
 rtl ../../../../rtl
 mutants.tsv ../../mutants.tsv
 run.py ../../run.py
 mutant_copy.py ../../../../formal/slots/mutant_copy.py
-gt_cal_m60_fv.sv
+gt_cal_miter_fv.sv ../cal/gt_cal_miter_fv.sv

@@ -1,7 +1,9 @@
-module gt_cal_m60_fv
+module gt_cal_miter_fv
   import gt_pkg::*;
 #(
-    parameter bit CHECK_STATE = 1
+    parameter bit CHECK_STATE = 1,
+    // mutant row whose register may differ, 59 or 60
+    parameter int unsigned ROW = 59
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -78,7 +80,7 @@ module gt_cal_m60_fv
   );
 
   // mutated copy, same inputs
-  gt_cal_m60 u_mutant (
+  gt_cal_mutant u_mutant (
       .clk            (clk),
       .rst_n          (rst_n),
       .tcd_timing     (timing),
@@ -123,7 +125,6 @@ module gt_cal_m60_fv
     logic [CAL_DELAY_W-1:0]          delay_less_one;
     logic                            delay_one;
     logic [CAL_PERIOD_W-1:0]         period_reload;
-    logic                            period_one;
     gt_cal_step_cfg_t                step_cfg;
     logic                            target_next;
     logic                            target_xing;
@@ -163,7 +164,6 @@ module gt_cal_m60_fv
           delay_less_one: u_product.delay_less_one_s1_q,
           delay_one: u_product.delay_one_s1_q,
           period_reload: u_product.period_reload_s1_q,
-          period_one: u_product.period_one_s1_q,
           step_cfg: u_product.step_cfg_s1_q,
           target_next: u_product.target_next_q,
           target_xing: u_product.target_xing_s1_q,
@@ -200,7 +200,6 @@ module gt_cal_m60_fv
           delay_less_one: u_mutant.delay_less_one_s1_q,
           delay_one: u_mutant.delay_one_s1_q,
           period_reload: u_mutant.period_reload_s1_q,
-          period_one: u_mutant.period_one_s1_q,
           step_cfg: u_mutant.step_cfg_s1_q,
           target_next: u_mutant.target_next_q,
           target_xing: u_mutant.target_xing_s1_q,
@@ -243,17 +242,26 @@ module gt_cal_m60_fv
     assert (mutant == product);
   end
 
-  // Lemmas for the induction. The flag is reloaded at every crossing start
-  // and read only at a decision of an armed sequencer. A decision follows
-  // phase 1, which the timing unit reaches only in the cycle of a crossing
-  // start, and the sequencer is armed only at a decision.
+  // Lemmas for the induction. The mutated register may differ while it is
+  // not read, and the other one stays equal. period_one_s1_q (m59) is reloaded
+  // in every cycle after reset and read only when a firing orbit begins, which
+  // needs an armed or running sequencer. sync_prior_s1_q (m60) is reloaded at
+  // every crossing start and read only at a decision of an armed sequencer. A
+  // decision follows phase 1, which the timing unit reaches only in the cycle
+  // of a crossing start, and the sequencer is armed only at a decision.
+  logic period_one_free;
+  logic sync_prior_free;
+
+  assign period_one_free = (ROW == 59) && !(u_product.armed_q || u_product.running_q);
+  assign sync_prior_free = (ROW == 60) && !u_product.armed_q && !u_product.decide_next_q
+      && (!u_tcd.running_q || u_tcd.xing_start_q);
+
   if (CHECK_STATE) begin : g_state
     always @(*) begin
-      assert (u_tcd.running_q || (u_tcd.phase_q == '0 && !u_tcd.xing_start_q));
       assert (mutant_state == product_state);
-      assert (u_mutant.sync_prior_s1_q == u_product.sync_prior_s1_q
-              || (!u_product.armed_q && !u_product.decide_next_q
-              && (!u_tcd.running_q || u_tcd.xing_start_q)));
+      assert (u_tcd.running_q || (u_tcd.phase_q == '0 && !u_tcd.xing_start_q));
+      assert (u_mutant.period_one_s1_q == u_product.period_one_s1_q || period_one_free);
+      assert (u_mutant.sync_prior_s1_q == u_product.sync_prior_s1_q || sync_prior_free);
     end
   end
 
