@@ -77,7 +77,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
-| mutants | every row killed or proved equivalent, at most two waived | 50 live rows, 10 drawn from the cluster finder and 10 from the lines changed for channel timing: 42 killed by their tests, 7 proved equivalent (six by eqy, m52 by a SymbiYosys miter of the builder's outputs), 1 waived (m31, whose equivalence `make formal` proves, with its reason in `dv/mutants/waivers.tsv`), and 2 rows left the table because their lines are gone. `make mutant-proofs` took 2 min 6 s, 56 s of it for m52 | `make mutants`, `make mutant-proofs` |
+| mutants | every row killed or proved equivalent, at most two waived | 62 live rows, 10 drawn from the cluster finder, 10 from the lines changed for channel timing and 12 from the lines of the calibration sequencer and the registered hand-offs: 52 killed by their tests, 9 proved equivalent (six by eqy, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), 1 waived (m31, whose equivalence `make formal` proves, with its reason in `dv/mutants/waivers.tsv`), and 2 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, 49 s, 71 s, 22 s and 33 s on a machine at a load average of about 15 | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 16 of 16 proofs pass (15 unbounded, `l1b_order` bounded at 12 cycles), the calibration sequencer's single pending record, test pulse and counter pulses (`cal_record`, `cal_pulse`, `cal_counters`) included, and all 11 cover runs reach their cases (6 min 29 s); the registered descriptor and close valid are in `l1b_order`, `l1b_classes`, `evb_slots` and `rin_slots` | `make formal` |
 | cells and area, full size | (reported) | 1,144,889 cells (243,429 registers), 294,520 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; `gt_cal` alone 1,025 cells and 212 registers; 1,132,577 cells and 239,969 registers before the calibration sequencer and the registered hand-offs | `make synth` |
