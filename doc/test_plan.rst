@@ -521,6 +521,14 @@ model's fragments that its channels come out kept, listed or dropped as the case
        crossings before the BC0 (old settings, packets after the apply) and in the BC0 crossing (new
        settings), the last set with mode 0 and version 1 fragments
 
+``readout_third_packet`` sends, on every link, two back-to-back packets whose last channels are late,
+then a packet cut by the header marker of the next one two words in, and two more whole packets, with
+L1As 3 crossings apart and channel timing in flag and then suppress mode. On links 16 to 31 the second
+packet is itself cut after its channel 0, and links 24 to 31 wait 1 to 8 idle cycles before the cut
+packet, so the cut comes while the decisions of the two packets before it are in flight. Every fragment
+is compared bit for bit with the model, the cut packet must close its slot with a length error, and no
+slot may be closed as missing.
+
 Readout energy filter
 ---------------------
 
