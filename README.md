@@ -68,7 +68,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing of every lane, candidates included (295, 475, 187, 294 and 474 crossings on five seeds, capture phases 5, 7, 2, 0 and 1; 123 crossings in each test of `trigger_lock` with errors and unlock) | `make test ONLY=trigger_top,trigger_lock` |
 | relock after a word slip | within 4 clean frames | locked again on the third clean frame with `UNLOCK_COUNT` 15 | `make test ONLY=trigger_lock` |
 | single corrupted frame | costs only its crossing | only that crossing differs from a clean run | `make test ONLY=trigger_lock` |
-| throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As over 23,635 crossings), the same as before the registered slot release | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
+| throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As over 23,635 crossings), the same as before the registered descriptor and close valid | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
 | output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 46.0 beats (44 at release 1.0, before the candidate block) | same |
 | stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 90.9 beats | same |
 | suppression off | BUSY asserts, no fragment lost | BUSY reached, 279 of 504 L1As empty, none lost, every fragment bit-exact | same |
@@ -92,7 +92,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | cover points of the test plan | every point hit | 155 of 155 hit, those of the calibration sequencer and the histogram mask included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 38.8 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
 
-Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
+The six long throughput runs were repeated on this tree, with the descriptor and the close valid registered, and gave the figures above again, fragment for fragment against the model. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
 ## Known issues
 
