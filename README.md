@@ -83,7 +83,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | cells and area, full size | (reported) | 1,144,889 cells (243,429 registers), 294,520 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; `gt_cal` alone 1,025 cells and 212 registers; 1,132,577 cells and 239,969 registers before the calibration sequencer and the registered hand-offs | `make synth` |
 | setup slack, slow corner, 384 MHz | no negative slack | +403.1 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +801.5 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
-| equivalence, synthesized netlist against the RTL | proved | equivalent on commit 1b2b2ed, whose RTL is the current one, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 13 minutes | `make equiv` |
+| equivalence, synthesized netlist against the RTL | proved | equivalent on this tree's RTL, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 7 minutes with the machine to itself; the first attempt, beside layout and simulation jobs, ran out of memory and gave no answer | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree's RTL (`make synth` above): every control output, the test-pulse valid included, known in reset and in the 200 cycles after it (`gls_reset`, 2 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 16 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 13 minutes) pass; a first run of `gls_short` was stopped by the kernel for memory while other jobs ran, and passed when run again; `gls_readout` was not run | `make gls` (these three entries, with `dv/run.py -j 1 --only`) |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
