@@ -90,7 +90,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 28 of 28 connections on the layouts above, with the descriptor of `gt_l1b` and the close valid of `gt_rin` leaving registers and held to the normal budget (`l1b_evb_desc` at 734.0 ps of 781.2 ps at WC); only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.2% of branches overall; `gt_cal` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.7% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 155 of 155 hit, those of the calibration sequencer and the histogram mask included | `make coverage` |
-| first correct fragment after resync | within 64 crossings | last beat of event 0 at 38.8 crossings, starting from FULL with an L1A in the resync crossing | `make test ONLY=readout_resync` |
+| first correct fragment after resync | within 64 crossings | last beat of event 0 at 47.1 crossings, starting from FULL with an L1A in the resync crossing; 38.8 crossings before the registered descriptor, which shows the next descriptor two cycles after a pop, so each of the 71 two-beat flushed fragments ahead of event 0 takes a cycle more | `make test ONLY=readout_resync` |
 
 The six long throughput runs were repeated on this tree, with the descriptor and the close valid registered, and gave the figures above again, fragment for fragment against the model. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
