@@ -414,4 +414,6 @@ The plan was followed with these changes, each reflected in :doc:`interface`:
 * Lost and flushed events are kept as runs of consecutive event numbers, and a new run starts wherever the numbering breaks, so every L1A keeps its own number across resyncs and event-counter resets.
 * A stored halo word is emptied by the lookup that uses it, so a silent neighbour is not taken for one that is on time an orbit later.
 * Incoming halo words are buffered by crossing count rather than by bunch stamp. Each stamp is placed at the crossing nearest to the tile's newest out word, using the orbit length, so the bunches on either side of an orbit wrap never share a ring entry and an orbit length that is not a multiple of 16 costs no on-time word.
+* The calibration crossing is decided in its phase 3 at the ports, so only the L1A of a strobe at phase 0 or 1 of that crossing reaches the latency buffer in time to be marked. An L1A of a later misplaced strobe is a physics event.
+* A crossing that a resync strobe cuts short before its phase 3 still decides a pending calibration crossing, so a record can never wait 65,536 crossings for its count to come round, but it fires nothing and does not count as the start of an orbit.
 * Every register access takes one wait state, not only reads of the spy buffer. The address is latched in the setup phase and decoded in the wait state, because the read mux over all register blocks did not fit behind the input delay of ``paddr`` in one cycle.
