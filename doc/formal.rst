@@ -142,7 +142,7 @@ What the proofs leave out
 Results
 -------
 
-All proofs pass and every cover run reaches its cases. The whole run took 3 to 5 minutes of wall time with two proofs at a time, on an 8-core machine that other jobs kept at a load average of 15 to 20. The longest were ``evb_out`` and the cover run of ``evb_slots``, each about 2 minutes.
+All proofs pass and every cover run reaches its cases. On the tree with the calibration sequencer and the registered descriptor and close valid, the whole run of 16 proofs and 11 cover runs took 6 min 29 s of wall time with two proofs at a time, on an 8-core machine shared with layout and equivalence jobs. Earlier runs took 3 to 5 minutes at a load average of 15 to 20, and the longest were ``evb_out`` and the cover run of ``evb_slots``, each about 2 minutes.
 
 ``l1b_flags``, its cover run and ``l1b_m31`` were added later and run on their own with ``make formal ONLY=l1b_flags,l1b_flags_cover,l1b_m31``, two at a time. The proof took 12 to 17 s, the cover run 64 to 73 s with its four cases reached in 4 to 22 steps, and ``l1b_m31`` 23 to 27 s. The whole ``make formal`` has not been timed with them. On copies of the RTL, a latency buffer that never commits flags makes the property of ``l1b_flags`` fail in a bounded check of 16 steps without the lemmas, and a mutant whose flags-ready bit is never set makes the induction of ``l1b_m31`` fail.
 
