@@ -341,6 +341,29 @@ A candidate is the 16-bit word ``{tower[4:0], fine_grain, isolation, error, ener
 
 ``CLU_SEED`` and ``CLU_CFG`` are trigger-path settings and change at the BC0-tagged crossing (`Configuration changes at BC0`_). With ``CLU_SEED`` at 65,535 no tower is a seed.
 
+Transverse-energy sums
+----------------------
+
+The tile forms the two components of its transverse energy in every aligned crossing, so the downstream trigger can add the components of every tile and form the missing transverse energy. The inputs are the linear ``Et`` and the tower error bits that the primitive generator forms for that crossing. Each tower ``t`` has two signed 12-bit coefficients, ``CX[t]`` and ``CY[t]`` (``MET_COEF[t]``), with 10 fraction bits, so 1,024 stands for 1.0 and the range is -2.0 to 2047/1024. Software loads them with the cosine and sine of the tower's azimuth, times an energy scale where one is wanted.
+
+A tower takes part when ``Et[t] > MET_CFG.MIN``. With ``s = MET_CFG.SHIFT``:
+
+.. code-block:: text
+
+   SX = sum(CX[t] * Et[t] for every tower t that takes part)     (exact, signed)
+   RX = SX + 2**(s - 1) if s > 0, else SX
+   EX = clamp(RX >> s, -2**23, 2**23 - 1)                          (arithmetic shift)
+
+and ``EY`` likewise with ``CY``. Adding half a step before the shift rounds to nearest, with exact halves rounded up (towards positive values). The sums carry four bits:
+
+* ``saturated_x`` is set when the clamp of ``EX`` acted, or when a tower that takes part has ``CX[t]`` not zero and ``Et[t]`` 65,535, because the true energy of a saturated tower is unknown. ``saturated_y`` likewise for ``EY``.
+* ``error`` is set when any tower whose ``CX[t]`` or ``CY[t]`` is not zero is in error, whatever its ``Et``. A tower with both coefficients zero never sets it.
+* ``enable`` is ``MET_CFG.ENABLE``.
+
+While ``MET_CFG.ENABLE`` is clear, ``EX``, ``EY`` and all four bits are zero, and so is every output word that carries them. ``MET_COEF`` and ``MET_CFG`` are trigger-path settings and change at the BC0-tagged crossing (`Configuration changes at BC0`_).
+
+The sum word of a component is ``{enable, error, saturated, 5'b0, E[23:0]}``, with ``E`` in two's complement. It is sent on lane 2 and kept in the fragment.
+
 Trigger output
 --------------
 
@@ -381,8 +404,10 @@ Lane 2 carries the candidates of the same aligned crossing:
      - ``{bc0_tag, bunch[11:0], 15'b0, count[3:0]}``
    * - 1 to 4
      - candidate ``2(w - 1)`` in bits ``[15:0]`` and candidate ``2(w - 1) + 1`` in bits ``[31:16]``
-   * - 5, 6
-     - zero
+   * - 5
+     - sum word of ``EX``, ``{enable, error, saturated_x, 5'b0, EX[23:0]}``
+   * - 6
+     - sum word of ``EY``, ``{enable, error, saturated_y, 5'b0, EY[23:0]}``
    * - 7
      - ``{16'b0, crc[15:0]}``
 
@@ -396,7 +421,7 @@ Word 0 of the output frame of capture ``X`` leaves exactly 30 cycles after the c
 Configuration changes at BC0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``CLU_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. With ``CAPTURE_PHASE`` 0 the capture of the BC0 crossing comes before the apply, so ``BX_OFFSET`` must then be at least 1. The filter histories are kept across a change.
+The trigger-path settings (``LINK_DELAY*``, ``TPG_*``, ``STRIP_MAP*``, ``SEGMENT_A*``, ``SEGMENT_B*``, ``TET_*``, ``CLU_*``, ``MET_*``, ``SRP_THR*``) take effect for the whole aligned crossing that carries the BC0 tag and for every later one, so no crossing mixes old and new values. The aligned crossing with the BC0 tag follows the crossing that applied the shadow copies by ``BX_OFFSET`` crossings, and ``BX_OFFSET`` must stay below the orbit length minus 8. With ``CAPTURE_PHASE`` 0 the capture of the BC0 crossing comes before the apply, so ``BX_OFFSET`` must then be at least 1. The filter histories are kept across a change.
 
 Selective readout
 -----------------
@@ -475,7 +500,7 @@ A missing halo on port n thus forces the whole of row 0, and one on a corner por
 Latency buffer
 --------------
 
-The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. The candidate part holds the candidate count and the eight candidate positions of the cluster finder. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
+The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. The candidate part holds the candidate count and the eight candidate positions of the cluster finder in codewords 0 and 1, and the two sum words of the transverse-energy sums in codeword 2. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
 
 An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency can read records that are not yet written. Each part is then found or reported stale on its own, depending on the latency and ``CAPTURE_PHASE``. Each part is decoded on its own:
 
@@ -483,9 +508,9 @@ An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**
 * A double error, a row not written since reset or a stamp that differs from the expected tag makes the part bad. It counts once, in ``L1B_ECC_DOUBLE`` when any word has a double error and otherwise in ``L1B_STALE``, raises ``IRQ_STATUS.ECC_DOUBLE`` for a double error, and sets the part's bad status bit in the fragment header.
 * A bad primitive part gives zeros in the trigger block, except its tower-error word, which comes from the flag part.
 * A bad flag part gives every flag FORCED and every class 0 in the flag block and in zero suppression, and zero tower-error and missing-halo bits, so an error widens readout.
-* A bad candidate part gives count 0 and eight zero positions in the candidate block, and changes no flag.
+* A bad candidate part gives count 0, eight zero positions and two zero sum words in the candidate block, and changes no flag.
 
-``INJECT`` flips one or two bits of codeword 0 of the next written part for tests. Codeword 0 of the candidate part holds candidates 0 to 3. ``BIT_A`` and ``BIT_B`` number bits 0 to 71 of the codeword. Equal values flip one bit, and a value of 72 or more flips nothing.
+``INJECT`` flips one or two bits of codeword 0 of the next written part for tests. For the candidate part, ``INJECT.WORD`` selects codeword 0 (candidates 0 to 3), 1 (candidates 4 to 7) or 2 (the sums), and 3 flips nothing. ``BIT_A`` and ``BIT_B`` number bits 0 to 71 of the codeword. Equal values flip one bit, and a value of 72 or more flips nothing.
 
 Events
 ------
@@ -747,10 +772,12 @@ Status bits:
      - candidate part bad
    * - 12
      - calibration event (`Calibration sequencer`_)
-   * - 15 to 13
+   * - 13
+     - the record's transverse-energy sums have their enable bit set (`Transverse-energy sums`_)
+   * - 15, 14
      - zero
 
-Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits (0 to 3, 10 and 11), bit 9 and bit 12. Rejected fragments also carry bits 4 to 8.
+Lost and flushed fragments carry bunch and orbit zero, and status zero except bit 9. Empty fragments carry their L1A's bunch and orbit, the latency-buffer status bits (0 to 3, 10, 11 and 13), bit 9 and bit 12. Rejected fragments also carry bits 4 to 8.
 
 A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the candidate block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
 
@@ -793,7 +820,7 @@ Candidate block:
    * - Beat
      - Content
    * - 0
-     - word 0 ``{8'hC0, 20'b0, count[3:0]}``, words 1 to 3 zero
+     - word 0 ``{8'hC0, 20'b0, count[3:0]}``, words 1 and 2 the sum words of ``EX`` and ``EY`` as read from the latency buffer, word 3 zero
    * - 1
      - word ``k`` holds candidate ``2k`` in bits ``[15:0]`` and candidate ``2k + 1`` in bits ``[31:16]``, as read from the latency buffer
 
@@ -880,6 +907,8 @@ Registers
 The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Every access takes one wait state, in which the address latched in the setup phase is decoded, so ``pready`` is first high in the second cycle of the access phase. Reads of the spy window take a second wait state. An access whose setup phase falls in reset is started in its first access cycle and takes one more wait state.
 
 Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
+
+While ``CTRL.SHADOW_HOLD`` is set, no BC0 applies any staged word, and the first BC0 after it is cleared applies every staged word together, so a set of settings written over several crossings (33 words of transverse-energy coefficients take about 100 cycles) never takes effect in part. This holds for staged words written by auto-align too, and ``HIST_STATUS.APPLIED`` is set at the BC0 that applies them. The apply cycle uses the value of ``SHADOW_HOLD`` before a write in that cycle, so a write that clears the hold in the apply cycle lets the next BC0 apply. With ``SHADOW_HOLD`` clear, its reset value, the apply is as above.
 
 Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair. In every cycle in which an active word has bad parity, the units are given its last applied copy in its place, so a corrupted value is never copied into the trigger pipeline at the BC0-tagged crossing nor into a slot broadcast. An apply replaces a corrupted word with the staged value as it replaces any other. A read of the active address returns the active copy as stored, with the corrupted bit, until the scrubber has reloaded it.
 

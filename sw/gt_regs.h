@@ -141,6 +141,8 @@
 #define GT_INJECT_LINK_MASK 0x000001F0u
 #define GT_INJECT_BIT_A_SHIFT 16u
 #define GT_INJECT_BIT_A_MASK 0x007F0000u
+#define GT_INJECT_WORD_SHIFT 12u
+#define GT_INJECT_WORD_MASK 0x00003000u
 #define GT_INJECT_BIT_B_SHIFT 24u
 #define GT_INJECT_BIT_B_MASK 0x7F000000u
 
@@ -149,6 +151,12 @@
 #define GT_INJECT_ADDR_RESET 0x00000000u
 #define GT_INJECT_ADDR_ADDR_SHIFT 0u
 #define GT_INJECT_ADDR_ADDR_MASK 0x0000FFFFu
+
+/* ctrl: block control */
+#define GT_CTRL_ADDR 0x003Cu
+#define GT_CTRL_RESET 0x00000000u
+#define GT_CTRL_SHADOW_HOLD_SHIFT 0u
+#define GT_CTRL_SHADOW_HOLD_MASK 0x00000001u
 
 /* lrx_cfg: trigger link receiver */
 #define GT_LRX_CFG_ADDR 0x0040u
@@ -351,6 +359,17 @@
 #define GT_CLU_CFG_ISO_FRAC_SHIFT 8u
 #define GT_CLU_CFG_ISO_FRAC_MASK 0x0000FF00u
 
+/* met_cfg: transverse-energy sums */
+#define GT_MET_CFG_ADDR 0x02A8u
+#define GT_MET_CFG_ACTIVE_ADDR (GT_MET_CFG_ADDR + GT_ACTIVE_OFFSET)
+#define GT_MET_CFG_RESET 0x000000A0u
+#define GT_MET_CFG_ENABLE_SHIFT 0u
+#define GT_MET_CFG_ENABLE_MASK 0x00000001u
+#define GT_MET_CFG_SHIFT_SHIFT 4u
+#define GT_MET_CFG_SHIFT_MASK 0x000000F0u
+#define GT_MET_CFG_MIN_SHIFT 16u
+#define GT_MET_CFG_MIN_MASK 0xFFFF0000u
+
 /* srp_thr: tower t classification thresholds */
 #define GT_SRP_THR_BASE 0x0300u
 #define GT_SRP_THR_STRIDE 0x4u
@@ -362,6 +381,18 @@
 #define GT_SRP_THR_LOW_MASK 0x0000FFFFu
 #define GT_SRP_THR_HIGH_SHIFT 16u
 #define GT_SRP_THR_HIGH_MASK 0xFFFF0000u
+
+/* met_coef: coefficients of tower t, signed with 10 fraction bits */
+#define GT_MET_COEF_BASE 0x0380u
+#define GT_MET_COEF_STRIDE 0x4u
+#define GT_MET_COEF_COUNT 32u
+#define GT_MET_COEF_ADDR(i) (GT_MET_COEF_BASE + (uint32_t)(i) * GT_MET_COEF_STRIDE)
+#define GT_MET_COEF_ACTIVE_ADDR(i) (GT_MET_COEF_ADDR(i) + GT_ACTIVE_OFFSET)
+#define GT_MET_COEF_RESET(i) 0x00000000u
+#define GT_MET_COEF_CX_SHIFT 0u
+#define GT_MET_COEF_CX_MASK 0x00000FFFu
+#define GT_MET_COEF_CY_SHIFT 16u
+#define GT_MET_COEF_CY_MASK 0x0FFF0000u
 
 /* l1b_latency: L1A latency in crossings */
 #define GT_L1B_LATENCY_ADDR 0x0400u

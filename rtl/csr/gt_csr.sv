@@ -452,6 +452,7 @@ module gt_csr
     csr_inject.link   = ctrl_inject[INJECT_LINK_LSB+:INJECT_LINK_W];
     csr_inject.bit_a  = ctrl_inject[INJECT_BIT_A_LSB+:INJECT_BIT_A_W];
     csr_inject.bit_b  = ctrl_inject[INJECT_BIT_B_LSB+:INJECT_BIT_B_W];
+    csr_inject.word   = ctrl_inject[INJECT_WORD_LSB+:INJECT_WORD_W];
   end
 
   // The protection bits are ignored, penable is implied by the transfer

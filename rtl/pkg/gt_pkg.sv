@@ -78,6 +78,14 @@ package gt_pkg;
   localparam int unsigned ISO_FRAC_W = 8;
   localparam int unsigned CAND_W = 16;
 
+  // missing transverse energy
+  localparam int unsigned MET_COEF_W = 12;
+  localparam int unsigned MET_COEF_FRAC = 10;
+  localparam int unsigned MET_PRODUCT_W = ET_W + MET_COEF_W;
+  localparam int unsigned MET_FULL_W = MET_PRODUCT_W + TOWER_W;
+  localparam int unsigned MET_SUM_W = 24;
+  localparam int unsigned MET_SHIFT_W = 4;
+
   // trigger output: lanes 0 and 1 carry the primitives and sums, lane 2 the
   // candidates, and one valid covers all three
   localparam int unsigned NUM_LANES = 2;
@@ -261,6 +269,21 @@ package gt_pkg;
     gt_candidate_t [MAX_CANDIDATES-1:0] cand;
   } gt_candidates_t;
 
+  // transverse-energy sums of one crossing, as sent on lane 2 and kept in the latency buffer
+  typedef struct packed {
+    logic                 enable;
+    logic                 error;
+    logic                 saturated_x;
+    logic                 saturated_y;
+    logic [MET_SUM_W-1:0] ex;
+    logic [MET_SUM_W-1:0] ey;
+  } gt_met_sums_t;
+
+  typedef struct packed {
+    gt_xing_tag_t tag;
+    gt_met_sums_t sums;
+  } gt_met_t;
+
   // total energy result
   typedef struct packed {
     gt_xing_tag_t                         tag;
@@ -344,6 +367,14 @@ package gt_pkg;
     logic [SHIFT_W-1:0]    shift;
     logic [ISO_FRAC_W-1:0] iso_frac;
   } gt_clu_cfg_t;
+
+  typedef struct packed {
+    logic                                  enable;
+    logic [ET_W-1:0]                       min_et;
+    logic [MET_SHIFT_W-1:0]                shift;
+    logic [NUM_TOWERS-1:0][MET_COEF_W-1:0] coef_x;
+    logic [NUM_TOWERS-1:0][MET_COEF_W-1:0] coef_y;
+  } gt_met_cfg_t;
 
   typedef struct packed {
     logic [NUM_TOWERS-1:0][ET_W-1:0] low_thr;
@@ -479,6 +510,7 @@ package gt_pkg;
     logic [LINK_W-1:0] link;
     logic [6:0]        bit_a;
     logic [6:0]        bit_b;
+    logic [1:0]        word;
   } gt_inject_t;
 
   // histogram run results
@@ -578,6 +610,7 @@ package gt_pkg;
     logic                                 flag_bad;
     logic                                 cand_single;
     logic                                 cand_bad;
+    gt_met_sums_t                         met;
     logic [CAND_COUNT_W-1:0]              cand_count;
     gt_candidate_t [MAX_CANDIDATES-1:0]   cand;
     logic [NUM_TOWERS-1:0][CET_W-1:0]     cet;

@@ -146,7 +146,7 @@ package gt_regs_pkg;
 
   // inject
   localparam logic [15:0] INJECT_ADDR = 16'h0034;
-  localparam logic [31:0] INJECT_MASK = 32'h7F7F01F7;
+  localparam logic [31:0] INJECT_MASK = 32'h7F7F31F7;
   localparam logic [31:0] INJECT_RESET = 32'h00000000;
   localparam int unsigned INJECT_TARGET_LSB = 0;
   localparam int unsigned INJECT_TARGET_W = 3;
@@ -154,6 +154,8 @@ package gt_regs_pkg;
   localparam int unsigned INJECT_LINK_W = 5;
   localparam int unsigned INJECT_BIT_A_LSB = 16;
   localparam int unsigned INJECT_BIT_A_W = 7;
+  localparam int unsigned INJECT_WORD_LSB = 12;
+  localparam int unsigned INJECT_WORD_W = 2;
   localparam int unsigned INJECT_BIT_B_LSB = 24;
   localparam int unsigned INJECT_BIT_B_W = 7;
 
@@ -163,6 +165,13 @@ package gt_regs_pkg;
   localparam logic [31:0] INJECT_ADDR_RESET = 32'h00000000;
   localparam int unsigned INJECT_ADDR_ADDR_LSB = 0;
   localparam int unsigned INJECT_ADDR_ADDR_W = 16;
+
+  // ctrl
+  localparam logic [15:0] CTRL_ADDR = 16'h003C;
+  localparam logic [31:0] CTRL_MASK = 32'h00000001;
+  localparam logic [31:0] CTRL_RESET = 32'h00000000;
+  localparam int unsigned CTRL_SHADOW_HOLD_LSB = 0;
+  localparam int unsigned CTRL_SHADOW_HOLD_W = 1;
 
   // lrx_cfg
   localparam logic [15:0] LRX_CFG_ADDR = 16'h0040;
@@ -435,6 +444,17 @@ package gt_regs_pkg;
   localparam int unsigned CLU_CFG_ISO_FRAC_LSB = 8;
   localparam int unsigned CLU_CFG_ISO_FRAC_W = 8;
 
+  // met_cfg
+  localparam logic [15:0] MET_CFG_ADDR = 16'h02A8;
+  localparam logic [31:0] MET_CFG_MASK = 32'hFFFF00F1;
+  localparam logic [31:0] MET_CFG_RESET = 32'h000000A0;
+  localparam int unsigned MET_CFG_ENABLE_LSB = 0;
+  localparam int unsigned MET_CFG_ENABLE_W = 1;
+  localparam int unsigned MET_CFG_SHIFT_LSB = 4;
+  localparam int unsigned MET_CFG_SHIFT_W = 4;
+  localparam int unsigned MET_CFG_MIN_LSB = 16;
+  localparam int unsigned MET_CFG_MIN_W = 16;
+
   // srp_thr
   localparam logic [15:0] SRP_THR_ADDR = 16'h0300;
   localparam logic [31:0] SRP_THR_MASK = 32'hFFFFFFFF;
@@ -445,6 +465,17 @@ package gt_regs_pkg;
   localparam int unsigned SRP_THR_LOW_W = 16;
   localparam int unsigned SRP_THR_HIGH_LSB = 16;
   localparam int unsigned SRP_THR_HIGH_W = 16;
+
+  // met_coef
+  localparam logic [15:0] MET_COEF_ADDR = 16'h0380;
+  localparam logic [31:0] MET_COEF_MASK = 32'h0FFF0FFF;
+  localparam int unsigned MET_COEF_COUNT = 32;
+  localparam int unsigned MET_COEF_STRIDE = 4;
+  localparam logic [31:0] MET_COEF_RESET = 32'h00000000;
+  localparam int unsigned MET_COEF_CX_LSB = 0;
+  localparam int unsigned MET_COEF_CX_W = 12;
+  localparam int unsigned MET_COEF_CY_LSB = 16;
+  localparam int unsigned MET_COEF_CY_W = 12;
 
   // l1b_latency
   localparam logic [15:0] L1B_LATENCY_ADDR = 16'h0400;
@@ -848,7 +879,7 @@ package gt_regs_pkg;
   localparam int unsigned SPY_DATA_VALUE_W = 32;
 
   // shadowed words in address order
-  localparam int unsigned SHADOW_WORDS = 179;
+  localparam int unsigned SHADOW_WORDS = 212;
   localparam int unsigned ORBIT_LEN_SHADOW = 0;
   localparam int unsigned TIMING_CFG_SHADOW = 1;
   localparam int unsigned LINK_DELAY_SHADOW = 2;
@@ -869,22 +900,25 @@ package gt_regs_pkg;
   localparam int unsigned TET_MAX_SHADOW = 89;
   localparam int unsigned CLU_SEED_SHADOW = 90;
   localparam int unsigned CLU_CFG_SHADOW = 91;
-  localparam int unsigned SRP_THR_SHADOW = 92;
+  localparam int unsigned MET_CFG_SHADOW = 92;
+  localparam int unsigned SRP_THR_SHADOW = 93;
   localparam int unsigned SRP_THR_SHADOW_STEP = 1;
-  localparam int unsigned ZS_CFG_SHADOW = 124;
-  localparam int unsigned ZS_THR_SHADOW = 125;
-  localparam int unsigned TIME_CFG_SHADOW = 126;
-  localparam int unsigned TIME_PED_SHADOW = 127;
-  localparam int unsigned TIME_AMP_SHADOW = 128;
-  localparam int unsigned FORCE_MASK_SHADOW = 129;
+  localparam int unsigned MET_COEF_SHADOW = 125;
+  localparam int unsigned MET_COEF_SHADOW_STEP = 1;
+  localparam int unsigned ZS_CFG_SHADOW = 157;
+  localparam int unsigned ZS_THR_SHADOW = 158;
+  localparam int unsigned TIME_CFG_SHADOW = 159;
+  localparam int unsigned TIME_PED_SHADOW = 160;
+  localparam int unsigned TIME_AMP_SHADOW = 161;
+  localparam int unsigned FORCE_MASK_SHADOW = 162;
   localparam int unsigned FORCE_MASK_SHADOW_STEP = 1;
-  localparam int unsigned CAL_CFG_SHADOW = 161;
-  localparam int unsigned CAL_FIRE_SHADOW = 162;
-  localparam int unsigned CAL_STEP_SHADOW = 163;
+  localparam int unsigned CAL_CFG_SHADOW = 194;
+  localparam int unsigned CAL_FIRE_SHADOW = 195;
+  localparam int unsigned CAL_STEP_SHADOW = 196;
   localparam int unsigned CAL_STEP_SHADOW_STEP = 1;
-  localparam int unsigned CAL_MASK_SHADOW = 171;
+  localparam int unsigned CAL_MASK_SHADOW = 204;
   localparam int unsigned CAL_MASK_SHADOW_STEP = 1;
-  localparam logic [178:0][15:0] SHADOW_ADDR = {
+  localparam logic [211:0][15:0] SHADOW_ADDR = {
       16'h085C,
       16'h0858,
       16'h0854,
@@ -940,6 +974,38 @@ package gt_regs_pkg;
       16'h0510,
       16'h0504,
       16'h0500,
+      16'h03FC,
+      16'h03F8,
+      16'h03F4,
+      16'h03F0,
+      16'h03EC,
+      16'h03E8,
+      16'h03E4,
+      16'h03E0,
+      16'h03DC,
+      16'h03D8,
+      16'h03D4,
+      16'h03D0,
+      16'h03CC,
+      16'h03C8,
+      16'h03C4,
+      16'h03C0,
+      16'h03BC,
+      16'h03B8,
+      16'h03B4,
+      16'h03B0,
+      16'h03AC,
+      16'h03A8,
+      16'h03A4,
+      16'h03A0,
+      16'h039C,
+      16'h0398,
+      16'h0394,
+      16'h0390,
+      16'h038C,
+      16'h0388,
+      16'h0384,
+      16'h0380,
       16'h037C,
       16'h0378,
       16'h0374,
@@ -972,6 +1038,7 @@ package gt_regs_pkg;
       16'h0308,
       16'h0304,
       16'h0300,
+      16'h02A8,
       16'h02A4,
       16'h02A0,
       16'h0288,
@@ -1065,7 +1132,7 @@ package gt_regs_pkg;
       16'h002C,
       16'h0028
   };
-  localparam logic [178:0][31:0] SHADOW_MASK = {
+  localparam logic [211:0][31:0] SHADOW_MASK = {
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1121,6 +1188,38 @@ package gt_regs_pkg;
       32'h00FFFF03,
       32'hFFFFFFFF,
       32'h00000003,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
+      32'h0FFF0FFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1153,6 +1252,7 @@ package gt_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
+      32'hFFFF00F1,
       32'h0000FF0F,
       32'h0000FFFF,
       32'h001FFFFF,
@@ -1246,7 +1346,7 @@ package gt_regs_pkg;
       32'h0FFF0007,
       32'h00001FFF
   };
-  localparam logic [178:0][31:0] SHADOW_RESET = {
+  localparam logic [211:0][31:0] SHADOW_RESET = {
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1302,6 +1402,38 @@ package gt_regs_pkg;
       32'h00FF0000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1334,6 +1466,7 @@ package gt_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
+      32'h000000A0,
       32'h00001A08,
       32'h00000100,
       32'h001FFFFF,

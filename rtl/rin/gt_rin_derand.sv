@@ -46,6 +46,10 @@ module gt_rin_derand
   logic                                 read_single_s2;
   logic                                 read_double_s2;
 
+  // the codeword select concerns the latency buffer only
+  logic unused_inject_word;
+  assign unused_inject_word = ^csr_inject.word;
+
   // error injection on the next write, once per request
   assign inject_match = csr_inject.target == INJECT_DERAND &&
       csr_inject.link == LINK_W'(LINK_INDEX);
