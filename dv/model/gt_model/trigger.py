@@ -251,6 +251,7 @@ class TriggerModel:
             if self.delays_applied_pending:
                 self.delays_applied_pending = False
                 self.histogram.applied = True
+                self.histogram.log.append((cycle, "applied"))
 
     def _logic(self, cycle, stimulus):
         active = self.regs.trigger()

@@ -39,6 +39,13 @@ TESTS += [
     dict(name="trigger_hist_two_state", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[2], two_state="gt_top"),
 ]
+# auto-align with windows that end at the last bunch, at the bunch before it, mid-orbit and at bunch 0
+HIST_APPLY = dict(last_bunch=0, bunch_before_last=127, across_bc0=64, ends_at_bc0=1)
+TESTS += [
+    dict(name=f"trigger_hist_apply_{case}", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist_apply",
+         env=dict(PYTHONPATH=PYTHONPATH, HIST_WINDOW_START=str(start)))
+    for case, start in HIST_APPLY.items()
+]
 TESTS += [
     dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
