@@ -96,3 +96,11 @@ TESTS += [
 TESTS += [
     top("readout_third_packet", "test_third_packet", seeds=[1, 2], public=["gt_readout_tb"]),
 ]
+
+# runs of two-beat fragments under no backpressure: flushed at a resync, and empty behind a timed-out event
+TESTS += [
+    top("readout_back_to_back_flushed", "test_back_to_back", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="flushed_run")),
+    top("readout_back_to_back_empty", "test_back_to_back", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="empty_run")),
+]
