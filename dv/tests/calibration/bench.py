@@ -65,6 +65,13 @@ class Pulse:
         return calibration_word(self.step, self.pulse, self.amplitude)
 
 
+def plan_index(plan, cycle):
+    """Plan index of the crossing that begins in `cycle`. A resync strobe away from phase 0 moves every
+    later strobe earlier, and ``plan.shifts`` lists each such move as (cycle after which it holds, cycles)."""
+    moved = sum(shift for after, shift in getattr(plan, "shifts", ()) if cycle > after)
+    return (cycle - moved - plan.first) // 8
+
+
 async def write_calibration(env, cal):
     await env.write_reg("CAL_CFG", STEPS=len(cal.steps), LOOP=int(cal.loop), ZS_MODE=cal.zs_mode,
                         PERIOD=cal.period)
@@ -143,7 +150,7 @@ class FrontEnd(ShowerSource):
         self.plan = None
 
     def pulse_of(self, ordinal):
-        return self.by_l1a.get(self.plan.l1as[ordinal].index)
+        return self.by_l1a.get(plan_index(self.plan, self.plan.l1as[ordinal].cycle))
 
     def samples(self, ordinal, link):
         samples = super().samples(ordinal, link)
@@ -258,7 +265,7 @@ def check_pulses(run, model):
     failures = []
     by_crossing = {p.calibration: p for p in run.case.pulses}
     for event in calibration_events(model):
-        index = (event.cycle - run.plan.first) // 8
+        index = plan_index(run.plan, event.cycle)
         pulse = by_crossing.get(index)
         if pulse is None:
             failures.append(f"{event.name}: calibration event in crossing {index}, where the central trigger "

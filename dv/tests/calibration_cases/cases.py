@@ -1,6 +1,6 @@
 import random
 
-from bench import PULSE_OFFSET, CentralTrigger, FrontEnd, Pulse, physics_l1as, report
+from bench import PULSE_OFFSET, CentralTrigger, FrontEnd, Pulse, physics_l1as, plan_index, report
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from harness import run_seed
 from plan import STRIP_MAX, TowerPulses
@@ -93,7 +93,7 @@ async def read_at(run, crossing, name, index=0, offset=0, active=False):
 
 
 def crossing_of(run, event):
-    return (event.cycle - run.plan.first) // XING
+    return plan_index(run.plan, event.cycle)
 
 
 def strips_by_cycle(run):

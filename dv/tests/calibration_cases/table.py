@@ -30,6 +30,8 @@ TESTS += [top(f"calibration_cases_{case}", "test_schedule_cases", case) for case
 TESTS += [
     top("calibration_cases_hist_mask_on", "test_hist_mask", "mask_on"),
     top("calibration_cases_hist_mask_off", "test_hist_mask", "mask_off"),
+    top("calibration_cases_resync_l1a", "test_resync_cases", "l1a_in_resync_crossing"),
+    top("calibration_cases_resync_phase", "test_resync_cases", "resync_away_from_phase_zero"),
     top("calibration_cases_reset", "test_recovery", "reset_mid_sequence"),
     top("calibration_cases_parity", "test_recovery", "parity_upset"),
     top("calibration_cases_registers", "test_registers", "register_copies"),
