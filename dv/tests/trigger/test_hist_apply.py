@@ -89,10 +89,8 @@ async def apply_at_next_bc0(dut):
     # the model's run end and apply, in crossings of the traffic
     hist = model.histogram
     log = {what: cycle for cycle, what, *rest in hist.log}
-    failures = list(traffic.failures)
-    if "applied" not in log:
-        failures.append("the model applies no delays")
-        assert not failures, failures
+    failures = []
+    assert "applied" in log, "the model applies no delays"
     applied_at = log["applied"]
     expected = next(c for c, r in polls if r.cycle >= applied_at)
     seen = next((c for c, r in polls if r.read_data & APPLIED), None)
@@ -134,6 +132,7 @@ async def apply_at_next_bc0(dut):
         first, last = frames[min(wrong)], frames[max(wrong)]
         failures.append(f"{len(wrong)} lane frames differ, from capture {first.capture} (tag {first.xing}, aligned "
                         f"bunch {first.bunch}) to capture {last.capture} (tag {last.xing}, aligned bunch {last.bunch})")
+    failures += traffic.failures
     for text in failures[:12]:
         dut._log.error("  %s", text)
     assert not failures, f"{len(failures)} failures, first: {failures[0]}"
