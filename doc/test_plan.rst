@@ -102,7 +102,8 @@ count, so it reaches both cycles whatever the depth of the pipeline.
      - ``trigger_timing``, ``readout_throttle_states``
    * - L1A in the resync crossing
      - ``gt_tcd_cov.c_l1a_in_resync_crossing``
-     - ``readout_resync``, ``readout_resync_misplaced`` (resync at every phase, after a misplaced strobe)
+     - ``readout_resync``, ``readout_resync_misplaced`` (resync at every phase, after a misplaced strobe),
+       ``calibration_cases_resync_l1a``, ``calibration_cases_resync_phase``
    * - BC0 at the wrong bunch count
      - ``gt_tcd_cov.c_bc0_early``
      - ``trigger_timing``
@@ -159,6 +160,26 @@ Trigger links and alignment
    * - masked capture inside the histogram window
      - ``gt_bxa_cov.c_hist_mask_inside_window``
      - ``bxa_hist``, ``calibration_cases_hist_mask_on``
+   * - auto-align after a window that ends at the last bunch (window start 0)
+     - ``gt_bxa_cov.c_hist_window_before_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_apply_last_bunch``
+   * - auto-align after a window that ends at the bunch before the last (window start 127)
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_apply_bunch_before_last``
+   * - auto-align after a window across BC0 that ends mid-orbit (window start 64)
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_apply_across_bc0``
+   * - auto-align after a window that ends at bunch 0, after the BC0 strobe of its last crossing
+       (window start 1)
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_apply_ends_at_bc0``
+
+The ``trigger_hist_apply_*`` tests run a two-orbit histogram run with auto-align on a 128-crossing
+orbit, with links whose gaps end up to four positions apart, and read ``HIST_STATUS`` once in every
+crossing from the run's start to two orbits after it. ``HIST_STATUS.APPLIED`` must first read set in
+the crossing of the BC0 that follows the last capture of the run, which the model gives, and every
+lane word must equal the model's, so the new delays must act from the BC0-tagged aligned crossing
+that follows that BC0. The active ``LINK_DELAY`` words are read at the end.
 
 Cluster finder
 --------------
@@ -705,7 +726,7 @@ commands and the register reads.
      - ``calibration_sequence``
    * - resync while a calibration crossing is pending
      - ``gt_top_cov.c_cal_resync_pending``
-     - ``calibration_resync``
+     - ``calibration_resync``, ``calibration_cases_resync_l1a``, ``calibration_cases_resync_phase``
    * - ``ARMED`` read before the start crossing
      - ``gt_top_cov.c_cal_armed_read``
      - ``calibration_start_mid_orbit``
@@ -831,6 +852,14 @@ builds whatever the sequencer's internal structure.
        without it. With the mask the model gives the phases and delays of the same traffic without
        pulses, and without it a phase two positions early and a delay of 2 on the pulsed links. ``HIST_PHASE``, ``HIST_STATUS``, ``HIST_NO_GAP``,
        ``HIST_OUT_OF_RANGE`` and the staged and active ``LINK_DELAY`` words are read and compared
+   * - ``resync_l1a``
+     - a resync with an L1A four crossings after a firing, which is physics event 0 while the calibration
+       crossing is pending, and a resync in a later calibration crossing, whose L1A is event 0 and is
+       marked with its pulse
+   * - ``resync_phase``
+     - a resync strobe with an L1A at phase 1, 4 or 7 of the crossing before a calibration crossing,
+       which begins that crossing with event 0 marked with its pulse, and a later resync strobe at phase
+       7, 4 or 1 while the next calibration crossing is pending, which is then marked as usual
    * - ``reset``
      - ``rst_n`` with a crossing pending in a looped sequence, ``CMD.CAL_START`` set up in the first
        cycle after the reset (one wait state), every calibration register, status and counter read at
@@ -892,6 +921,10 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``calibration_cases_throughput``
    * - first correct fragment within 64 crossings of a resync from FULL
      - ``readout_resync``
+   * - two-beat fragments one every two cycles under no backpressure, each against the model: about 80
+       flushed fragments at a resync (the last of the L1As before it lost), and runs of empty fragments
+       at the busy level of one slot behind events that time out
+     - ``readout_back_to_back_flushed``, ``readout_back_to_back_empty``
    * - reset in traffic and an access in the first cycle after reset
      - ``trigger_reset``, ``readout_reset``, ``csr_map``
    * - flags of a slot committed before its broadcast is due, so that the flags-ready guard never
