@@ -62,5 +62,6 @@ RECORD = Layout(
     ("class_code", 64), ("halo_missing", 8),
 )
 CAL_MARK = Layout(("calibration", 1), ("step", 3), ("pulse", 8), ("amplitude", 12))
+CAL_CROSSING = Layout(("begins", 1), ("open", 1), ("step", 3), ("pulse", 8), ("amplitude", 12))
 DESC = Layout(("renumbered", 1), ("event_type", 3), ("event_number", 24), ("bunch", 12),
               ("orbit", 32), ("slot", 3), ("cal", CAL_MARK.width), ("record", RECORD.width))

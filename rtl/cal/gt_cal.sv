@@ -1,24 +1,24 @@
 module gt_cal
   import gt_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // timing broadcast and settings
-    input  gt_timing_t                       tcd_timing,
-    input  gt_timing_cfg_t                   csr_timing_cfg,
-    input  gt_cal_cfg_t                      csr_cal_cfg,
-    input  logic                             csr_cal_start,
-    input  logic                             csr_cal_stop,
+    input  gt_timing_t                        tcd_timing,
+    input  gt_timing_cfg_t                    csr_timing_cfg,
+    input  gt_cal_cfg_t                       csr_cal_cfg,
+    input  logic                              csr_cal_start,
+    input  logic                              csr_cal_stop,
     // calibration crossing and event outcome
-    input  gt_cal_outcome_t                  l1b_cal_outcome,
-    output gt_cal_mark_t                     cal_l1b_mark,
+    input  gt_cal_outcome_t                   l1b_cal_outcome,
+    output gt_cal_crossing_t                  cal_l1b_crossing,
     // status and counter pulses
-    output gt_cal_status_t                   cal_csr_status,
-    output gt_cal_events_t                   cal_csr_events,
+    output gt_cal_status_t                    cal_csr_status,
+    output gt_cal_events_t                    cal_csr_events,
     // test-pulse port
-    output logic                             tp_valid_o,
-    output logic            [ CAL_AMP_W-1:0] tp_amplitude_o,
-    output logic            [NUM_TOWERS-1:0] tp_tower_mask_o
+    output logic                              tp_valid_o,
+    output logic             [ CAL_AMP_W-1:0] tp_amplitude_o,
+    output logic             [NUM_TOWERS-1:0] tp_tower_mask_o
 );
 
   localparam int unsigned StepCountW = CAL_STEP_W + 1;
@@ -98,7 +98,6 @@ module gt_cal
   logic                                pass_end;
   logic                                ended;
   logic                                mark_first;
-  logic                                mark_open;
   logic             [ CAL_DELAY_W-1:0] delay_less_one;
   logic             [CAL_PERIOD_W-1:0] period_less_one;
 
@@ -319,9 +318,9 @@ module gt_cal
   end
 
   // The record keeps the count of the crossing before its calibration crossing,
-  // so the compare runs in the crossing ahead and the mark is ready at the
-  // crossing start. A firing with DELAY 1 is forwarded to cover a resync that
-  // begins the next crossing in the cycle after the decision.
+  // so the compare runs in the crossing ahead and is ready at the crossing
+  // start. A firing with DELAY 1 is forwarded to cover a resync that begins the
+  // next crossing in the cycle after the decision.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_next_q <= 1'b0;
@@ -332,9 +331,8 @@ module gt_cal
     end
   end
 
-  // calibration crossing mark
+  // first cycle of the calibration crossing
   assign mark_first = tcd_timing.xing_start && target_next_q;
-  assign mark_open  = decide && target_open_s1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,16 +367,21 @@ module gt_cal
     end
   end
 
-  assign tp_valid_o                  = tp_valid_q;
-  assign tp_amplitude_o              = tp_amplitude_q;
-  assign tp_tower_mask_o             = tp_tower_mask_q;
+  assign tp_valid_o                      = tp_valid_q;
+  assign tp_amplitude_o                  = tp_amplitude_q;
+  assign tp_tower_mask_o                 = tp_tower_mask_q;
 
-  assign cal_l1b_mark.calibration    = mark_first || mark_open;
-  assign cal_l1b_mark.word.step      = record_step_q;
-  assign cal_l1b_mark.word.pulse     = record_pulse_q;
-  assign cal_l1b_mark.word.amplitude = tp_amplitude_q;
+  // gt_l1b picks the compare register at a crossing start and the first-cycle
+  // register otherwise. The first-cycle register is set only in the cycle
+  // after a crossing start, the decision cycle unless a resync begins another
+  // crossing there, so every bit towards gt_l1b leaves a register.
+  assign cal_l1b_crossing.begins         = target_next_q;
+  assign cal_l1b_crossing.open           = target_open_s1_q;
+  assign cal_l1b_crossing.word.step      = record_step_q;
+  assign cal_l1b_crossing.word.pulse     = record_pulse_q;
+  assign cal_l1b_crossing.word.amplitude = tp_amplitude_q;
 
-  assign cal_csr_events              = events_q;
+  assign cal_csr_events                  = events_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{

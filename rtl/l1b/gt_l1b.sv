@@ -2,45 +2,47 @@ module gt_l1b
   import gt_pkg::*;
   import gt_l1b_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  gt_timing_t                         tcd_timing,
-    input  gt_throttle_e                       tcd_throttle,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  gt_timing_t                          tcd_timing,
+    input  gt_throttle_e                        tcd_throttle,
     // calibration crossing, and the outcome of its L1A
-    input  gt_cal_mark_t                       cal_l1b_mark,
-    output gt_cal_outcome_t                    l1b_cal_outcome,
-    input  gt_readout_cfg_t                    csr_readout_cfg,
-    input  gt_inject_t                         csr_inject,
-    output logic                               l1b_csr_inject_done,
+    input  gt_cal_crossing_t                    cal_l1b_crossing,
+    output gt_cal_outcome_t                     l1b_cal_outcome,
+    input  gt_readout_cfg_t                     csr_readout_cfg,
+    input  gt_inject_t                          csr_inject,
+    output logic                                l1b_csr_inject_done,
     // trigger path results, one of each per aligned crossing
-    input  gt_prim_t                           tpg_l1b_prim,
-    input  logic                               tpg_l1b_valid,
-    input  gt_sums_t                           tet_l1b_sums,
-    input  logic                               tet_l1b_valid,
-    input  gt_srflags_t                        srp_l1b_flags,
-    input  logic                               srp_l1b_valid,
-    input  gt_candidates_t                     clu_l1b_cand,
-    input  logic                               clu_l1b_valid,
+    input  gt_prim_t                            tpg_l1b_prim,
+    input  logic                                tpg_l1b_valid,
+    input  gt_sums_t                            tet_l1b_sums,
+    input  logic                                tet_l1b_valid,
+    input  gt_srflags_t                         srp_l1b_flags,
+    input  logic                                srp_l1b_valid,
+    input  gt_candidates_t                      clu_l1b_cand,
+    input  logic                                clu_l1b_valid,
     // slot opened for a normal event
-    output gt_slot_bcast_t                     l1b_rin_bcast,
-    output logic                               l1b_rin_bcast_valid,
+    output gt_slot_bcast_t                      l1b_rin_bcast,
+    output logic                                l1b_rin_bcast_valid,
     // slot timed out, all links still open close it
-    output logic                               l1b_rin_timeout,
-    output logic            [      SLOT_W-1:0] l1b_rin_timeout_slot,
+    output logic                                l1b_rin_timeout,
+    output logic             [      SLOT_W-1:0] l1b_rin_timeout_slot,
     // oldest slot released by the event builder
-    input  logic                               evb_l1b_release,
+    input  logic                                evb_l1b_release,
     // fragment descriptors in output order
-    output gt_frag_desc_t                      l1b_evb_desc,
-    output logic                               l1b_evb_desc_valid,
-    input  logic                               evb_l1b_desc_pop,
+    output gt_frag_desc_t                       l1b_evb_desc,
+    output logic                                l1b_evb_desc_valid,
+    input  logic                                evb_l1b_desc_pop,
     // throttle inputs and status
-    output logic            [        SLOT_W:0] l1b_tcd_open_slots,
-    output logic            [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
-    output logic                               l1b_tcd_lost,
-    output logic                               l1b_tcd_runs_full,
-    output gt_l1b_events_t                     l1b_csr_events,
-    output logic            [     EVENT_W-1:0] l1b_csr_next_event
+    output logic             [        SLOT_W:0] l1b_tcd_open_slots,
+    output logic             [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
+    output logic                                l1b_tcd_lost,
+    output logic                                l1b_tcd_runs_full,
+    output gt_l1b_events_t                      l1b_csr_events,
+    output logic             [     EVENT_W-1:0] l1b_csr_next_event
 );
+
+  gt_cal_mark_t cal_l1b_mark;
 
   gt_l1b_lookup_t lbuf_events_lookup;
   logic lbuf_events_lookup_valid;
@@ -68,6 +70,13 @@ module gt_l1b
   logic runs_events_renumbered;
   logic [EVENT_W-1:0] runs_events_first;
   logic runs_events_merge;
+
+  // calibration mark of this cycle
+  always_comb begin
+    cal_l1b_mark.calibration = tcd_timing.xing_start ? cal_l1b_crossing.begins
+        : cal_l1b_crossing.open;
+    cal_l1b_mark.word = cal_l1b_crossing.word;
+  end
 
   gt_l1b_lbuf u_lbuf (
       .clk                     (clk),

@@ -400,11 +400,19 @@ package gt_pkg;
     logic [CAL_AMP_W-1:0]   amplitude;
   } gt_cal_word_t;
 
-  // calibration mark of an event; from gt_cal to gt_l1b it marks the calibration crossing
+  // calibration mark of an event
   typedef struct packed {
     logic         calibration;
     gt_cal_word_t word;
   } gt_cal_mark_t;
+
+  // Calibration crossing from gt_cal to gt_l1b, all from registers. begins marks a crossing that
+  // starts in this cycle, and open marks the cycle after the start while no L1A has come.
+  typedef struct packed {
+    logic         begins;
+    logic         open;
+    gt_cal_word_t word;
+  } gt_cal_crossing_t;
 
   // outcome of the first L1A of a calibration crossing, one-cycle pulse
   typedef struct packed {

@@ -175,7 +175,7 @@ module gt_top
   logic             [       EVENT_W-1:0]                         l1b_csr_next_event;
   gt_cal_outcome_t                                               l1b_cal_outcome;
 
-  gt_cal_mark_t                                                  cal_l1b_mark;
+  gt_cal_crossing_t                                              cal_l1b_crossing;
   gt_cal_status_t                                                cal_csr_status;
   gt_cal_events_t                                                cal_csr_events;
 
@@ -478,26 +478,26 @@ module gt_top
       .l1b_tcd_runs_full   (l1b_tcd_runs_full),
       .l1b_csr_events      (l1b_csr_events),
       .l1b_csr_next_event  (l1b_csr_next_event),
-      .cal_l1b_mark        (cal_l1b_mark),
+      .cal_l1b_crossing    (cal_l1b_crossing),
       .l1b_cal_outcome     (l1b_cal_outcome)
   );
 
   // calibration sequencer and test pulse
   gt_cal u_cal (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .tcd_timing     (tcd_timing),
-      .csr_timing_cfg (csr_timing_cfg),
-      .csr_cal_cfg    (csr_cal_cfg),
-      .csr_cal_start  (csr_cal_start),
-      .csr_cal_stop   (csr_cal_stop),
-      .l1b_cal_outcome(l1b_cal_outcome),
-      .cal_l1b_mark   (cal_l1b_mark),
-      .cal_csr_status (cal_csr_status),
-      .cal_csr_events (cal_csr_events),
-      .tp_valid_o     (tp_valid_o),
-      .tp_amplitude_o (tp_amplitude_o),
-      .tp_tower_mask_o(tp_tower_mask_o)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .tcd_timing      (tcd_timing),
+      .csr_timing_cfg  (csr_timing_cfg),
+      .csr_cal_cfg     (csr_cal_cfg),
+      .csr_cal_start   (csr_cal_start),
+      .csr_cal_stop    (csr_cal_stop),
+      .l1b_cal_outcome (l1b_cal_outcome),
+      .cal_l1b_crossing(cal_l1b_crossing),
+      .cal_csr_status  (cal_csr_status),
+      .cal_csr_events  (cal_csr_events),
+      .tp_valid_o      (tp_valid_o),
+      .tp_amplitude_o  (tp_amplitude_o),
+      .tp_tower_mask_o (tp_tower_mask_o)
   );
 
   // readout inputs

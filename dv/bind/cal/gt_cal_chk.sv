@@ -3,16 +3,16 @@ module gt_cal_chk
 // verilator lint_off UNUSEDSIGNAL
 // a checker reads only the fields that it checks
 (
-    input logic           clk,
-    input logic           rst_n,
-    input gt_timing_t     tcd_timing,
-    input gt_cal_cfg_t    csr_cal_cfg,
-    input logic           csr_cal_start,
-    input logic           csr_cal_stop,
-    input gt_cal_mark_t   cal_l1b_mark,
-    input gt_cal_status_t cal_csr_status,
-    input gt_cal_events_t cal_csr_events,
-    input logic           tp_valid_o
+    input logic             clk,
+    input logic             rst_n,
+    input gt_timing_t       tcd_timing,
+    input gt_cal_cfg_t      csr_cal_cfg,
+    input logic             csr_cal_start,
+    input logic             csr_cal_stop,
+    input gt_cal_crossing_t cal_l1b_crossing,
+    input gt_cal_status_t   cal_csr_status,
+    input gt_cal_events_t   cal_csr_events,
+    input logic             tp_valid_o
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -28,6 +28,10 @@ module gt_cal_chk
 
   logic decide;
   assign decide = tcd_timing.phase == DecidePhase;
+
+  // the mark as gt_l1b picks it
+  logic mark;
+  assign mark = tcd_timing.xing_start ? cal_l1b_crossing.begins : cal_l1b_crossing.open;
 
   // previous cycle
   logic                    decide_q;
@@ -154,7 +158,7 @@ module gt_cal_chk
   logic              marked_l1a;
   logic              marked_q;
 
-  assign marked_l1a = cal_l1b_mark.calibration && tcd_timing.l1a;
+  assign marked_l1a = mark && tcd_timing.l1a;
   assign outstanding_in = outstanding_q - 2'(cal_csr_events.missed) + 2'(tp_valid_o);
   assign outstanding_now = outstanding_in - 2'(marked_l1a);
   assign target_now = tp_valid_o ? xing_q + XING_W'((delay_q == '0) ? CAL_DELAY_W'(1) : delay_q)
@@ -204,20 +208,24 @@ module gt_cal_chk
   else $error("pending status disagrees with the firings not yet decided");
 
   // calibration mark
+  open_after_start_a :
+  assert property (cal_l1b_crossing.open |-> xing_start_q && (tcd_timing.xing_start || decide))
+  else $error("calibration crossing open outside the cycle after its start");
+
   mark_record_a :
-  assert property (cal_l1b_mark.calibration |-> cal_csr_status.pending && outstanding_in == 2'd1)
+  assert property (mark |-> cal_csr_status.pending && outstanding_in == 2'd1)
   else $error("calibration mark without a pending record");
 
   mark_crossing_a :
-  assert property (cal_l1b_mark.calibration |-> tcd_timing.xing == target_now)
+  assert property (mark |-> tcd_timing.xing == target_now)
   else $error("calibration mark away from the firing crossing plus DELAY");
 
   mark_window_a :
-  assert property (cal_l1b_mark.calibration |-> tcd_timing.xing_start || decide)
+  assert property (mark |-> tcd_timing.xing_start || decide)
   else $error("calibration mark after the phase-3 decision");
 
   mark_once_a :
-  assert property (cal_l1b_mark.calibration && !tcd_timing.xing_start |-> !marked_q)
+  assert property (mark && !tcd_timing.xing_start |-> !marked_q)
   else $error("calibration mark after the crossing's first L1A");
 
   // test pulse
@@ -265,14 +273,14 @@ module gt_cal_chk
 endmodule
 
 bind gt_cal gt_cal_chk u_gt_cal_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tcd_timing    (tcd_timing),
-    .csr_cal_cfg   (csr_cal_cfg),
-    .csr_cal_start (csr_cal_start),
-    .csr_cal_stop  (csr_cal_stop),
-    .cal_l1b_mark  (cal_l1b_mark),
-    .cal_csr_status(cal_csr_status),
-    .cal_csr_events(cal_csr_events),
-    .tp_valid_o    (tp_valid_o)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tcd_timing      (tcd_timing),
+    .csr_cal_cfg     (csr_cal_cfg),
+    .csr_cal_start   (csr_cal_start),
+    .csr_cal_stop    (csr_cal_stop),
+    .cal_l1b_crossing(cal_l1b_crossing),
+    .cal_csr_status  (cal_csr_status),
+    .cal_csr_events  (cal_csr_events),
+    .tp_valid_o      (tp_valid_o)
 );

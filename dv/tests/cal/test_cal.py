@@ -12,7 +12,7 @@ TIMING = [("running", 1), ("xing_start", 1), ("phase", 3), ("bunch", 12), ("orbi
 STEP = [("amplitude", 12), ("count", 8), ("tower_mask", 32)]
 CFG = [("steps", 4), ("loop_enable", 1), ("zs_mode", 2), ("period", 8), ("fire_bunch", 12),
        ("delay", 10)]
-MARK = [("calibration", 1), ("step", 3), ("pulse", 8), ("amplitude", 12)]
+CROSSING = [("begins", 1), ("open", 1), ("step", 3), ("pulse", 8), ("amplitude", 12)]
 STATUS = [("armed", 1), ("running", 1), ("done", 1), ("pending", 1), ("step", 3), ("pulse", 8),
           ("passes", 16)]
 EVENTS = [("fired", 1), ("read_out", 1), ("refused", 1), ("missed", 1), ("skipped", 1),
@@ -165,9 +165,11 @@ class Bench:
             dut.csr_cal_cfg.value = pack_cfg(self.new_cfg)
             self.new_cfg = None
         await ReadOnly()
+        # the latency buffer takes the first register at a crossing start and the second after it
+        crossing = unpack(CROSSING, int(dut.cal_l1b_crossing.value))
+        mark = dict(crossing, calibration=crossing["begins" if timing["xing_start"] else "open"])
         return dict(tp_valid=int(dut.tp_valid_o.value), tp_amplitude=int(dut.tp_amplitude_o.value),
-                    tp_mask=int(dut.tp_tower_mask_o.value),
-                    mark=unpack(MARK, int(dut.cal_l1b_mark.value)),
+                    tp_mask=int(dut.tp_tower_mask_o.value), mark=mark,
                     status=unpack(STATUS, int(dut.cal_csr_status.value)),
                     events=unpack(EVENTS, int(dut.cal_csr_events.value)))
 

@@ -6,7 +6,7 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from packing import CAL_MARK, DESC, RECORD, TIMING, array_pack
+from packing import CAL_CROSSING, CAL_MARK, DESC, RECORD, TIMING, array_pack
 from structs import (
     BCAST, BUSY, CANDS, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
     READOUT_CFG, READY, SRFLAGS, SUMS, TIME_SETTINGS, TIME_SETTINGS_OFF, TOWERS, WARNING,
@@ -36,6 +36,7 @@ class Bench:
         self.commands = {}
         # calibration crossings, marked in the cycle of their strobe: (step, pulse, amplitude)
         self.cal_marks = {}
+        self.cal_open = None
         self.cal_zs_mode = 0
         self.outcomes_due = {}
         self.outcomes = []
@@ -87,7 +88,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.tcd_timing.value = 0
         dut.tcd_throttle.value = READY
-        dut.cal_l1b_mark.value = 0
+        dut.cal_l1b_crossing.value = 0
         dut.csr_readout_cfg.value = READOUT_CFG.pack(
             latency=self.latency, zs_mode=self.zs[0], zs_normal=self.zs[1],
             zs_minimal=self.zs[2], timeout=self.timeout_field, time_cfg=TIME_SETTINGS,
@@ -451,9 +452,14 @@ class Bench:
         commands = self.commands.get(self.xing, ()) if self.phase == 1 else ()
         throttle = self.throttle.get(self.xing, READY)
         dut.tcd_timing.value = self.timing_word(commands)
+        # the sequencer's compare register at the crossing start, and its first-cycle register,
+        # still open without an L1A, in the cycle after
         cal = self.cal_marks.get(self.xing) if self.phase == 1 else None
-        dut.cal_l1b_mark.value = 0 if cal is None else CAL_MARK.pack(
-            calibration=1, step=cal[0], pulse=cal[1], amplitude=cal[2])
+        word = cal or self.cal_open
+        dut.cal_l1b_crossing.value = 0 if word is None else CAL_CROSSING.pack(
+            begins=int(cal is not None), open=int(cal is None), step=word[0], pulse=word[1],
+            amplitude=word[2])
+        self.cal_open = cal if cal is not None and "l1a" not in commands else None
         dut.tcd_throttle.value = throttle
         if self.xing >= 0 and self.phase == 1 and self.xing in self.injects:
             self.inject = dict(self.injects[self.xing])
