@@ -56,7 +56,7 @@ module gt_cal_fv
       .tcd_csr_oos_cause   (oos_cause)
   );
 
-  gt_cal_mark_t                    mark;
+  gt_cal_crossing_t                crossing;
   gt_cal_status_t                  status;
   gt_cal_events_t                  events;
   logic                            tp_valid;
@@ -64,21 +64,26 @@ module gt_cal_fv
   logic           [NUM_TOWERS-1:0] tp_tower_mask;
 
   gt_cal u_cal (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tcd_timing     (timing),
-      .csr_timing_cfg (timing_cfg),
-      .csr_cal_cfg    (cal_cfg),
-      .csr_cal_start  (cal_start),
-      .csr_cal_stop   (cal_stop),
-      .l1b_cal_outcome(outcome),
-      .cal_l1b_mark   (mark),
-      .cal_csr_status (status),
-      .cal_csr_events (events),
-      .tp_valid_o     (tp_valid),
-      .tp_amplitude_o (tp_amplitude),
-      .tp_tower_mask_o(tp_tower_mask)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tcd_timing      (timing),
+      .csr_timing_cfg  (timing_cfg),
+      .csr_cal_cfg     (cal_cfg),
+      .csr_cal_start   (cal_start),
+      .csr_cal_stop    (cal_stop),
+      .l1b_cal_outcome (outcome),
+      .cal_l1b_crossing(crossing),
+      .cal_csr_status  (status),
+      .cal_csr_events  (events),
+      .tp_valid_o      (tp_valid),
+      .tp_amplitude_o  (tp_amplitude),
+      .tp_tower_mask_o (tp_tower_mask)
   );
+
+  // the mark as the latency buffer picks it
+  gt_cal_mark_t mark;
+  assign mark.calibration = timing.xing_start ? crossing.begins : crossing.open;
+  assign mark.word = crossing.word;
 
   // settings change only in the cycle after an apply, and the register
   // block never sends start and stop together
@@ -343,6 +348,10 @@ module gt_cal_fv
         assert (outstanding_in >= 2'(marked_l1a));
         assert (outstanding_now == 2'(status.pending)
                 || (status.pending && (marked_q || marked_l1a)));
+        // the open register only in the cycle after a crossing start, where the pick
+        // of the latency buffer equals a mark gated with the decision
+        assert (!crossing.open || (xing_start_q && (timing.xing_start
+                || timing.phase == DecidePhase)));
         // the mark only with a record, in its calibration crossing, up to the first L1A
         assert (!mark.calibration || (status.pending && outstanding_in == 2'd1));
         assert (!mark.calibration || timing.xing == before_now + 1'b1);

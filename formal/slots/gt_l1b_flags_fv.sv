@@ -27,7 +27,7 @@ module gt_l1b_flags_fv
     input gt_srflags_t                         srflags,
     input logic                                srflags_valid,
     // calibration crossing
-    input gt_cal_mark_t                        cal_mark,
+    input gt_cal_crossing_t                    cal_crossing,
     // event builder
     input logic                                release_slot,
     input logic                                desc_pop
@@ -89,7 +89,7 @@ module gt_l1b_flags_fv
       .rst_n               (rst_n),
       .tcd_timing          (timing),
       .tcd_throttle        (throttle),
-      .cal_l1b_mark        (cal_mark),
+      .cal_l1b_crossing    (cal_crossing),
       .l1b_cal_outcome     (cal_outcome),
       .csr_readout_cfg     (readout_cfg),
       .csr_inject          (inject),

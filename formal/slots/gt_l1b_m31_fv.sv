@@ -20,7 +20,7 @@ module gt_l1b_m31_fv
     input logic                                sums_valid,
     input gt_srflags_t                         srflags,
     input logic                                srflags_valid,
-    input gt_cal_mark_t                        cal_mark,
+    input gt_cal_crossing_t                    cal_crossing,
     input logic                                release_slot,
     input logic                                desc_pop
 );
@@ -47,7 +47,7 @@ module gt_l1b_m31_fv
       .sums_valid   (sums_valid),
       .srflags      (srflags),
       .srflags_valid(srflags_valid),
-      .cal_mark     (cal_mark),
+      .cal_crossing (cal_crossing),
       .release_slot (release_slot),
       .desc_pop     (desc_pop)
   );

@@ -17,7 +17,7 @@ module gt_cal_miter_fv
 );
 
   typedef struct packed {
-    gt_cal_mark_t                    mark;
+    gt_cal_crossing_t                crossing;
     gt_cal_status_t                  status;
     gt_cal_events_t                  events;
     logic                            tp_valid;
@@ -63,38 +63,38 @@ module gt_cal_miter_fv
 
   // product sequencer
   gt_cal u_product (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tcd_timing     (timing),
-      .csr_timing_cfg (timing_cfg),
-      .csr_cal_cfg    (cal_cfg),
-      .csr_cal_start  (cal_start),
-      .csr_cal_stop   (cal_stop),
-      .l1b_cal_outcome(outcome),
-      .cal_l1b_mark   (product.mark),
-      .cal_csr_status (product.status),
-      .cal_csr_events (product.events),
-      .tp_valid_o     (product.tp_valid),
-      .tp_amplitude_o (product.tp_amplitude),
-      .tp_tower_mask_o(product.tp_tower_mask)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tcd_timing      (timing),
+      .csr_timing_cfg  (timing_cfg),
+      .csr_cal_cfg     (cal_cfg),
+      .csr_cal_start   (cal_start),
+      .csr_cal_stop    (cal_stop),
+      .l1b_cal_outcome (outcome),
+      .cal_l1b_crossing(product.crossing),
+      .cal_csr_status  (product.status),
+      .cal_csr_events  (product.events),
+      .tp_valid_o      (product.tp_valid),
+      .tp_amplitude_o  (product.tp_amplitude),
+      .tp_tower_mask_o (product.tp_tower_mask)
   );
 
   // mutated copy, same inputs
   gt_cal_mutant u_mutant (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tcd_timing     (timing),
-      .csr_timing_cfg (timing_cfg),
-      .csr_cal_cfg    (cal_cfg),
-      .csr_cal_start  (cal_start),
-      .csr_cal_stop   (cal_stop),
-      .l1b_cal_outcome(outcome),
-      .cal_l1b_mark   (mutant.mark),
-      .cal_csr_status (mutant.status),
-      .cal_csr_events (mutant.events),
-      .tp_valid_o     (mutant.tp_valid),
-      .tp_amplitude_o (mutant.tp_amplitude),
-      .tp_tower_mask_o(mutant.tp_tower_mask)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tcd_timing      (timing),
+      .csr_timing_cfg  (timing_cfg),
+      .csr_cal_cfg     (cal_cfg),
+      .csr_cal_start   (cal_start),
+      .csr_cal_stop    (cal_stop),
+      .l1b_cal_outcome (outcome),
+      .cal_l1b_crossing(mutant.crossing),
+      .cal_csr_status  (mutant.status),
+      .cal_csr_events  (mutant.events),
+      .tp_valid_o      (mutant.tp_valid),
+      .tp_amplitude_o  (mutant.tp_amplitude),
+      .tp_tower_mask_o (mutant.tp_tower_mask)
   );
 
   // settings and commands as the harness of the sequencer proofs constrains them
