@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Launched unit inputs against the outputs that drive them, one row per connection.
+"""Unit inputs against the outputs of other units that drive them, one row per connection.
 
-For every input of a unit top to which the SDC gives a launching latency, the driving output
-of another unit is found in gt_top, and its arrival is timed in that unit's own routed layout.
+For every input of a unit top that states a launching latency and that another unit drives, the
+driving output is found in gt_top, and its arrival is timed in that unit's own routed layout. An
+input that the SDC leaves at the chip figures is checked against those figures.
 A path that reaches the output from an input of that unit adds to the arrival of the output
 that drives the input, timed in its own layout in turn. The earliest arrival at BC must not be
 before the minimum input delay that the receiving layout was timed with, and the latest at WC
@@ -116,21 +117,26 @@ def input_delays(folder):
 
 
 def launched_inputs(folder):
-    """Inputs that the SDC gives the unit's launching latency, with their delays."""
+    """Inputs of a unit that states a launching latency, with their delays: those that the SDC
+    gives that latency, and those that it leaves at the chip figures."""
     top = f"gt_{folder.name}"
     io_min, launch = stated_launch(layout_results(folder) / "1_2_yosys.sdc", top)
     if launch == 0:
-        return {}
-    inputs = {}
+        return {}, {}
+    launched, chip = {}, {}
     for port, (earliest, latest, bits) in input_delays(folder).items():
         if abs(earliest - (io_min + launch)) <= TOLERANCE:
-            inputs[port] = (earliest, latest, bits)
-        elif abs(earliest - io_min) > TOLERANCE:
+            launched[port] = (earliest, latest, bits)
+        elif abs(earliest - io_min) <= TOLERANCE:
+            chip[port] = (earliest, latest, bits)
+        else:
             raise ReportError(f"{top}.{port} has a minimum input delay of {earliest} ps, neither "
                               f"the chip figure nor the launching latency")
-    if not inputs:
+    if not launched:
         raise ReportError(f"{top} states a launching latency of {launch} ps and no input has it")
-    return inputs
+    # the reset is asynchronous and has a false path in the SDC
+    chip.pop("rst_n", None)
+    return launched, chip
 
 
 def macro_names():
@@ -266,11 +272,13 @@ def main():
     for folder in args.folders:
         receiver = f"gt_{folder.name}"
         try:
-            for port, (earliest, latest, bits) in sorted(launched_inputs(folder).items()):
+            launched, chip = launched_inputs(folder)
+            for port, (earliest, latest, bits) in sorted({**launched, **chip}.items()):
                 source = driver(receiver, port, instances)
                 if source is None:
-                    print(f"{folder.name}.{port} comes from a chip input and keeps the chip "
-                          f"figures")
+                    if port in launched:
+                        print(f"{folder.name}.{port} comes from a chip input and keeps the chip "
+                              f"figures")
                     continue
                 connections.append((source[0][3:], source[1], folder.name, port, bits, earliest,
                                     latest))
