@@ -182,7 +182,24 @@ The event builder keeps one channel-timing bit per slot, set from the broadcast 
 Calibration events
 ~~~~~~~~~~~~~~~~~~
 
-The calibration sequencer marks the cycles in which the timing broadcast belongs to a pending calibration crossing, and an L1A in a marked cycle is a calibration event. The latency buffer copies the mark (``gt_cal_mark_t``, the calibration bit with the step, pulse and amplitude of the firing) into the waiting L1A and from there into its L1A FIFO entry. The mark of every other L1A is zero, and lost and flushed descriptors never carry one. The slot table holds a calibration bit per slot. When a calibration slot is broadcast, ``CAL_CFG.ZS_MODE`` takes the place of ``ZS_CFG.MODE`` and the channel-timing mode is 0, both chosen in the cycle that fires the broadcast, so the readout inputs treat the slot as any other. In the cycle after a marked L1A the latency buffer pulses its outcome to the sequencer, refused when the event is empty or lost.
+The calibration sequencer decides which crossing is the calibration crossing and whether its L1A came, and the latency buffer follows that decision from registers of the sequencer. ``gt_cal`` sends ``gt_cal_crossing_t`` to ``gt_l1b``, and every bit of it leaves a register:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``begins``
+     - the registered compare of the pending record: a crossing that starts in this cycle is the calibration crossing
+   * - ``open``
+     - set in the cycle after the start of the calibration crossing when no L1A came with that start
+   * - ``word``
+     - step, pulse and amplitude of the pending record
+
+``gt_l1b`` forms the mark of each cycle with its own ``xing_start``. It takes ``begins`` at a crossing start and ``open`` in any other cycle, and an L1A in a marked cycle is a calibration event. ``open`` is set only in the cycle after a crossing start. That cycle is the decision cycle of the sequencer, unless a resync begins another crossing there, and then ``xing_start`` selects ``begins`` instead. The mark is therefore the one that the sequencer counts as taken or missed from the same two registers, in every case, a resync strobe away from phase 0 included. No input of ``gt_cal`` reaches ``gt_l1b`` in the same cycle, and the port check of ``make pnr`` times this connection like the others between units. The sequencer keeps the decision because a crossing-count match in the latency buffer would have to repeat its rules for a crossing cut by a resync, a firing with ``DELAY`` 1 and the first L1A only. A crossing-start signal registered in ``gt_tcd`` would have to be known a cycle ahead, which a resync strobe is not. The checker ``gt_top_cal_chk``, bound to ``gt_top``, asserts that in every calibration crossing the latency buffer pulses exactly one outcome or the sequencer one missed pulse, never both.
+
+The latency buffer copies the mark (``gt_cal_mark_t``, the calibration bit with the step, pulse and amplitude of the firing) into the waiting L1A and from there into its L1A FIFO entry. The mark of every other L1A is zero, and lost and flushed descriptors never carry one. The slot table holds a calibration bit per slot. When a calibration slot is broadcast, ``CAL_CFG.ZS_MODE`` takes the place of ``ZS_CFG.MODE`` and the channel-timing mode is 0, both chosen in the cycle that fires the broadcast, so the readout inputs treat the slot as any other. In the cycle after a marked L1A the latency buffer pulses its outcome to the sequencer, refused when the event is empty or lost.
 
 The event builder keeps a calibration bit per slot beside the timing bit, written from the same broadcast. The filter clears the reject of a calibration event and forms its status bits as usual. The output handler sets header status bit 12 from the descriptor mark in normal and empty fragments and places the calibration word in word 3 of flag-block beat 1. Because a calibration slot has timing off, its fragment carries version 1.
 
@@ -358,7 +375,7 @@ Every decision input is a register or a bit of the broadcast, and each stage hol
 
 The firing loads the test-pulse registers at the decision edge, so the pulse is high in cycle ``S + 4``, phase 4 at the ports. The settings applied at a BC0 reach ``gt_cal`` at ``S + 2``, through the register of ``gt_csr`` that follows the apply, so the compares of that cycle already use them. ``csr_timing_cfg`` must therefore be the copy of the register block, not the copy delayed for the timing unit, or ``N`` applied at a BC0 would reach the compare with ``FIRE_BUNCH`` one crossing late.
 
-The pending record holds the step, the pulse number and the crossing count ``F + DELAY - 1`` of the crossing before the calibration crossing. Its amplitude and mask are those of the port registers, which no other firing can load while a record is pending. The record is compared with the broadcast count in every cycle, and the registered result is high through the crossing before the calibration crossing. The mark is that register gated with ``xing_start`` in the first cycle of the calibration crossing and a register of the first cycle, cleared by an L1A, in the decision cycle. A firing with ``DELAY`` 1 sets the compare register directly, because a resync can begin the next crossing in the cycle after the decision. The calibration crossing is decided in the cycle after its start even when a resync begins a new crossing in that cycle, so a record is always freed.
+The pending record holds the step, the pulse number and the crossing count ``F + DELAY - 1`` of the crossing before the calibration crossing. Its amplitude and mask are those of the port registers, which no other firing can load while a record is pending. The record is compared with the broadcast count in every cycle, and the registered result is high through the crossing before the calibration crossing. It leaves the unit as ``begins``, and a register of the first cycle of the calibration crossing, cleared by an L1A, leaves as ``open``. ``gt_l1b`` picks one of the two with ``xing_start`` (see `Calibration events`_). A firing with ``DELAY`` 1 sets the compare register directly, because a resync can begin the next crossing in the cycle after the decision. The calibration crossing is decided in the cycle after its start even when a resync begins a new crossing in that cycle, so a record is always freed.
 
 A start or stop pulse is held in a command register until the next decision. The start pulse also clears the ECR flag, and an ECR or resync broadcast after the pulse sets it. The flag is sampled at each crossing start, so an ECR in the crossing's own first cycle does not count for that crossing. The start crossing must follow the decision that took the start.
 

@@ -346,3 +346,21 @@ The plan of the calibration sequencer was reviewed against the requirements and 
      - low
      - The firing latches step, pulse, amplitude and mask into the pending record, and the step and sequence ends compare as at least.
      - ``calibration_cases_settings_before_read``, ``calibration_cases_count_and_steps_lowered``, ``calibration_cases_delay_across_bc0``
+
+Review of the calibration landing
+---------------------------------
+
+The landed calibration sequencer was read again with its layouts and its closure. These cases held for that tree and were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The calibration mark left gt_cal one AND-OR gate after ``xing_start`` of the timing broadcast, so in a chip its path would cross gt_tcd, gt_cal and gt_l1b in one cycle, and the port check did not follow it.
+     - medium
+     - gt_cal sends the calibration crossing from registers (``begins``, ``open`` and the record word), and gt_l1b picks the mark with its own ``xing_start``. gt_cal keeps the decision, and a checker bound to gt_top asserts that it and gt_l1b agree in every calibration crossing. The port check follows every input of a unit with a launching latency that another unit drives, this one included.
+     - ``cal``, ``l1b_smoke``, every ``calibration_*`` and ``readout_resync*`` test against the model with ``gt_top_cal_chk``, the proof ``cal_record``, the port check of ``make pnr``

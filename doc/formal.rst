@@ -90,7 +90,7 @@ Proofs
      - unbounded
      - None. Every input is free, including the settings, the crossing tags, the valid bits and the primitives.
    * - ``cal_record``
-     - At most one calibration crossing is pending. A missed pulse or a marked L1A comes only with a pending record, and the pending status agrees with the firings not yet decided. The mark is raised only in the crossing ``F + DELAY`` of its firing, in the first cycle of that crossing or its decision cycle, and never after the crossing's first L1A.
+     - At most one calibration crossing is pending. A missed pulse or a marked L1A comes only with a pending record, and the pending status agrees with the firings not yet decided. The mark, as ``gt_l1b`` picks it from ``begins`` and ``open`` with ``xing_start``, is raised only in the crossing ``F + DELAY`` of its firing, in the first cycle of that crossing or its decision cycle, and never after the crossing's first L1A. ``open`` is set only in the cycle after a crossing start, where that pick equals the mark gated with the decision.
      - ``gt_tcd`` and ``gt_cal`` at full size
      - unbounded
      - Settings change only in the cycle after an apply. Start and stop never come together.
