@@ -180,7 +180,7 @@ SDC port delays have no corner. The router times separate constraints per corner
 
 The clock tree step looks at the data paths, so the tree changes with the constraints even on the same netlist and placement. The earliest register clock of ``gt_evb`` at BC was 173 ps with the block's port delays and 129 ps with 140 ps stated, and that of ``gt_l1b`` was 84 ps and 76 ps with 80 ps stated. Each figure is therefore set below every earliest clock measured, and ``pnr/check.py`` compares it with the layout of each run. The flow gives the same layout for the same inputs. ``gt_l1b`` and ``gt_evb`` came out of the full run exactly as in their last trials, and ``gt_l1b`` had been laid out twice alike before.
 
-After ``pnr/check.py``, ``make pnr`` runs ``pnr/ports.py``, which checks the launching latency from the sending side. For each input that has it, the script finds the driving unit output in ``gt_top`` and times that output in the sending unit's own routed layout with ``pnr/ports.tcl``, from the final netlist, the extracted parasitics and the propagated clock, as the sign-off report does. The earliest arrival at BC, counted from the ideal clock edge, must be no earlier than the minimum input delay of the receiving layout (the launching latency plus 50 ps, which is 200 ps into ``gt_l1b``, 160 ps into ``gt_evb`` and 230 ps into ``gt_tpg``). The latest arrival at WC must be no later than its maximum input delay of 781.2 ps. Where the output is also reached from an input of its own unit, the delay through the unit is added to the arrival of the output that drives that input, timed in its own layout, and the sum is compared in the same way. Any bit of the driving output is paired with any bit of the path through, which can only widen the range. A path through two units, a sending unit that was not laid out in the same run and a missing report all fail the check. A unit layout leaves its outputs unloaded and its inputs without a transition time, and the wires between units are not counted. ``gt_rin`` is laid out once, with ``LINK_INDEX`` 0, for all 32 instances.
+After ``pnr/check.py``, ``make pnr`` runs ``pnr/ports.py``, which checks the launching latency from the sending side. For each input that has it, the script finds the driving unit output in ``gt_top`` and times that output in the sending unit's own routed layout with ``pnr/ports.tcl``, from the final netlist, the extracted parasitics and the propagated clock, as the sign-off report does. The earliest arrival at BC, counted from the ideal clock edge, must be no earlier than the minimum input delay of the receiving layout (the launching latency plus 50 ps, which is 200 ps into ``gt_l1b``, 160 ps into ``gt_evb`` and 230 ps into ``gt_tpg``). The latest arrival at WC must be no later than its maximum input delay of 781.2 ps. An input of these three units that another unit drives but that keeps the chip figures (the calibration crossing into ``gt_l1b`` and the slot broadcast into ``gt_evb``) is checked in the same way against 50 ps and 781.2 ps. Where the output is also reached from an input of its own unit, the delay through the unit is added to the arrival of the output that drives that input, timed in its own layout, and the sum is compared in the same way. Any bit of the driving output is paired with any bit of the path through, which can only widen the range. A path through two units, a sending unit that was not laid out in the same run and a missing report all fail the check. A unit layout leaves its outputs unloaded and its inputs without a transition time, and the wires between units are not counted. ``gt_rin`` is laid out once, with ``LINK_INDEX`` 0, for all 32 instances.
 
 The check was added while a full ``make pnr`` run of all twelve units on commit 1068b77 was under way, so it was run on that run's layouts after the run had ended, with the command that ``make pnr`` now uses. Every unit passed ``pnr/check.py`` in that run. The check fails for 21 of the 28 connections, 18 of them on the early side and 4 on the late side (``rin_evb_meta`` on both). Margins are negative where the check fails. Where a path through the sending unit sets an arrival, the last column names the output that starts it and the corner.
 
