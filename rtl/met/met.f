@@ -1,0 +1,1 @@
+gt_met.sv
