@@ -1,5 +1,6 @@
 module gt_met
   import gt_pkg::*;
+  import gt_met_pkg::*;
 (
     input  logic         clk,
     input  logic         rst_n,
@@ -10,15 +11,10 @@ module gt_met
     output logic         met_sums_valid
 );
 
-  localparam int unsigned NumLevels = $clog2(NUM_TOWERS);
-  localparam int unsigned Level1W = MET_PRODUCT_W + 1;
-  localparam int unsigned Level2W = MET_PRODUCT_W + 2;
-  localparam int unsigned Level3W = MET_PRODUCT_W + 3;
-  localparam int unsigned Level4W = MET_PRODUCT_W + 4;
   localparam logic [ET_W-1:0] EtMax = '1;
 
   // register reset values of MET_CFG and MET_COEF
-  localparam logic MetEnableReset = gt_regs_pkg::MET_CFG_RESET[gt_regs_pkg::MET_CFG_ENABLE_LSB];
+  localparam logic EnableReset = gt_regs_pkg::MET_CFG_RESET[gt_regs_pkg::MET_CFG_ENABLE_LSB];
   localparam logic [ET_W-1:0] MinEtReset =
       gt_regs_pkg::MET_CFG_RESET[gt_regs_pkg::MET_CFG_MIN_LSB+:ET_W];
   localparam logic [MET_SHIFT_W-1:0] ShiftReset =
@@ -28,19 +24,17 @@ module gt_met
   localparam logic [MET_COEF_W-1:0] CoefYReset =
       gt_regs_pkg::MET_COEF_RESET[gt_regs_pkg::MET_COEF_CY_LSB+:MET_COEF_W];
 
-  logic [NumLevels+2:0] valid_q;
-
-  gt_xing_tag_t tag_s1_q;
-  gt_xing_tag_t tag_s2_q;
-  gt_xing_tag_t tag_s3_q;
-  gt_xing_tag_t tag_s4_q;
-  gt_xing_tag_t tag_s5_q;
-  gt_xing_tag_t tag_s6_q;
-  gt_xing_tag_t tag_s7_q;
+  // one bit per cycle of a crossing in the unit
+  logic [NUM_STEPS-1:0] step_q;
+  logic product_load;
+  logic level1_load;
+  logic level2_load;
+  logic level3_load;
+  logic sum_load;
 
   // stage copies of the settings
   logic coef_load_s0;
-  logic sum_load_s1;
+  logic sum_cfg_load;
   logic [ET_W-1:0] min_et_q;
   logic [NUM_TOWERS-1:0][MET_COEF_W-1:0] coef_x_q;
   logic [NUM_TOWERS-1:0][MET_COEF_W-1:0] coef_y_q;
@@ -50,70 +44,75 @@ module gt_met
   // towers as they arrive
   logic [NUM_TOWERS-1:0][ET_W-1:0] et_s1_q;
   logic [NUM_TOWERS-1:0] error_s1_q;
+  gt_xing_tag_t tag_s1_q;
+  gt_xing_tag_t tag_late_q;
 
-  // products and tower bits
-  logic [NUM_TOWERS-1:0] take_s1;
-  logic [NUM_TOWERS-1:0][MET_PRODUCT_W-1:0] product_x_s1;
-  logic [NUM_TOWERS-1:0][MET_PRODUCT_W-1:0] product_y_s1;
-  logic [NUM_TOWERS-1:0][MET_PRODUCT_W-1:0] product_x_s2_q;
-  logic [NUM_TOWERS-1:0][MET_PRODUCT_W-1:0] product_y_s2_q;
+  // tower bits
   logic error_s1;
   logic saturated_x_s1;
   logic saturated_y_s1;
-  logic error_s2_q;
-  logic saturated_x_s2_q;
-  logic saturated_y_s2_q;
+  logic error_q;
+  logic saturated_x_q;
+  logic saturated_y_q;
 
-  // adder trees
-  logic [NUM_TOWERS/2-1:0][Level1W-1:0] level1_x_s2;
-  logic [NUM_TOWERS/2-1:0][Level1W-1:0] level1_y_s2;
-  logic [NUM_TOWERS/2-1:0][Level1W-1:0] level1_x_s3_q;
-  logic [NUM_TOWERS/2-1:0][Level1W-1:0] level1_y_s3_q;
-  logic [NUM_TOWERS/4-1:0][Level2W-1:0] level2_x_s3;
-  logic [NUM_TOWERS/4-1:0][Level2W-1:0] level2_y_s3;
-  logic [NUM_TOWERS/4-1:0][Level2W-1:0] level2_x_s4_q;
-  logic [NUM_TOWERS/4-1:0][Level2W-1:0] level2_y_s4_q;
-  logic [NUM_TOWERS/8-1:0][Level3W-1:0] level3_x_s4;
-  logic [NUM_TOWERS/8-1:0][Level3W-1:0] level3_y_s4;
-  logic [NUM_TOWERS/8-1:0][Level3W-1:0] level3_x_s5_q;
-  logic [NUM_TOWERS/8-1:0][Level3W-1:0] level3_y_s5_q;
-  logic [NUM_TOWERS/16-1:0][Level4W-1:0] level4_x_s5;
-  logic [NUM_TOWERS/16-1:0][Level4W-1:0] level4_y_s5;
-  logic [NUM_TOWERS/16-1:0][Level4W-1:0] level4_x_s6_q;
-  logic [NUM_TOWERS/16-1:0][Level4W-1:0] level4_y_s6_q;
-  logic [MET_FULL_W-1:0] round_s6;
-  logic [MET_FULL_W-1:0] full_x_s6;
-  logic [MET_FULL_W-1:0] full_y_s6;
-  logic [MET_FULL_W-1:0] full_x_s7_q;
-  logic [MET_FULL_W-1:0] full_y_s7_q;
+  // shared multipliers
+  logic [NUM_MULT-1:0][ET_W-1:0] et_group;
+  logic [NUM_MULT-1:0][MET_COEF_W-1:0] coef_x_group;
+  logic [NUM_MULT-1:0][MET_COEF_W-1:0] coef_y_group;
+  logic [NUM_MULT-1:0][MET_PRODUCT_W-1:0] product_x;
+  logic [NUM_MULT-1:0][MET_PRODUCT_W-1:0] product_y;
+  logic [NUM_MULT-1:0][MET_PRODUCT_W-1:0] product_x_q;
+  logic [NUM_MULT-1:0][MET_PRODUCT_W-1:0] product_y_q;
 
-  // tower bits carried beside the trees
-  logic [4:0] error_q;
-  logic [4:0] saturated_x_q;
-  logic [4:0] saturated_y_q;
+  // group trees
+  logic [NUM_MULT/2-1:0][LEVEL1_W-1:0] level1_x;
+  logic [NUM_MULT/2-1:0][LEVEL1_W-1:0] level1_y;
+  logic [NUM_MULT/2-1:0][LEVEL1_W-1:0] level1_x_q;
+  logic [NUM_MULT/2-1:0][LEVEL1_W-1:0] level1_y_q;
+  logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_x;
+  logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_y;
+  logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_x_q;
+  logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_y_q;
+  logic [LEVEL3_W-1:0] level3_x;
+  logic [LEVEL3_W-1:0] level3_y;
+  logic [LEVEL3_W-1:0] level3_x_q;
+  logic [LEVEL3_W-1:0] level3_y_q;
+
+  // crossing sums
+  logic [MET_FULL_W-1:0] round;
+  logic [MET_FULL_W-1:0] sum_x_base;
+  logic [MET_FULL_W-1:0] sum_y_base;
+  logic [MET_FULL_W-1:0] sum_x_q;
+  logic [MET_FULL_W-1:0] sum_y_q;
 
   // shift and clamp
-  logic [MET_FULL_W-1:0] shifted_x_s7;
-  logic [MET_FULL_W-1:0] shifted_y_s7;
-  logic clamp_x_s7;
-  logic clamp_y_s7;
-  gt_met_t sums_s7;
-  gt_met_t sums_s8_q;
+  logic [MET_FULL_W-1:0] shifted_x;
+  logic [MET_FULL_W-1:0] shifted_y;
+  logic clamp_x;
+  logic clamp_y;
+  gt_met_t sums;
+  gt_met_t sums_q;
 
-  // valid pipeline
+  // crossing steps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      step_q <= '0;
     end else begin
-      valid_q <= {valid_q[NumLevels+1:0], tpg_met_et_valid};
+      step_q <= {step_q[NUM_STEPS-2:0], tpg_met_et_valid};
     end
   end
 
-  // Each copy is loaded as the crossing with the BC0 tag enters the stage
-  // that uses it. The shift and enable copies serve stages 6 and 7 and are
-  // loaded at stage 2, which the crossing ahead has left by then.
+  assign product_load = |step_q[STEP_PRODUCT+:NUM_GROUPS];
+  assign level1_load  = |step_q[STEP_LEVEL1+:NUM_GROUPS];
+  assign level2_load  = |step_q[STEP_LEVEL2+:NUM_GROUPS];
+  assign level3_load  = |step_q[STEP_LEVEL3+:NUM_GROUPS];
+  assign sum_load     = |step_q[STEP_SUM+:NUM_GROUPS];
+
+  // Each copy is loaded as the crossing with the BC0 tag enters the step
+  // that first uses it. The shift and enable copies serve the rounding add
+  // and the final shift, four and eight steps after the products.
   assign coef_load_s0 = tpg_met_et_valid && tpg_met_et.tag.bc0_tag;
-  assign sum_load_s1  = valid_q[0] && tag_s1_q.bc0_tag;
+  assign sum_cfg_load = step_q[STEP_SUM-1] && tag_s1_q.bc0_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,15 +128,15 @@ module gt_met
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q <= MetEnableReset;
+      enable_q <= EnableReset;
       shift_q  <= ShiftReset;
-    end else if (sum_load_s1) begin
+    end else if (sum_cfg_load) begin
       enable_q <= csr_met_cfg.enable;
       shift_q  <= csr_met_cfg.shift;
     end
   end
 
-  // input registers
+  // input registers, held for the four product steps
   always_ff @(posedge clk) begin
     if (tpg_met_et_valid) begin
       et_s1_q    <= tpg_met_et.et;
@@ -146,183 +145,147 @@ module gt_met
     end
   end
 
-  // Products of the towers that take part. The threshold compare runs
-  // beside the multiply and only gates its result.
+  always_ff @(posedge clk) begin
+    if (step_q[STEP_SUM]) begin
+      tag_late_q <= tag_s1_q;
+    end
+  end
+
+  // error and saturation over every tower at once
   always_comb begin
     error_s1       = 1'b0;
     saturated_x_s1 = 1'b0;
     saturated_y_s1 = 1'b0;
     for (int unsigned t = 0; t < NUM_TOWERS; t++) begin
-      take_s1[t] = et_s1_q[t] > min_et_q;
-      product_x_s1[t] = '0;
-      product_y_s1[t] = '0;
-      if (take_s1[t]) begin
-        product_x_s1[t] = MET_PRODUCT_W'(signed'(coef_x_q[t])) *
-            MET_PRODUCT_W'(signed'({1'b0, et_s1_q[t]}));
-        product_y_s1[t] = MET_PRODUCT_W'(signed'(coef_y_q[t])) *
-            MET_PRODUCT_W'(signed'({1'b0, et_s1_q[t]}));
-      end
       error_s1 |= error_s1_q[t] && (coef_x_q[t] != '0 || coef_y_q[t] != '0);
-      saturated_x_s1 |= take_s1[t] && et_s1_q[t] == EtMax && coef_x_q[t] != '0;
-      saturated_y_s1 |= take_s1[t] && et_s1_q[t] == EtMax && coef_y_q[t] != '0;
+      saturated_x_s1 |= et_s1_q[t] > min_et_q && et_s1_q[t] == EtMax && coef_x_q[t] != '0;
+      saturated_y_s1 |= et_s1_q[t] > min_et_q && et_s1_q[t] == EtMax && coef_y_q[t] != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      product_x_s2_q   <= product_x_s1;
-      product_y_s2_q   <= product_y_s1;
-      error_s2_q       <= error_s1;
-      saturated_x_s2_q <= saturated_x_s1;
-      saturated_y_s2_q <= saturated_y_s1;
-      tag_s2_q         <= tag_s1_q;
+    if (step_q[STEP_PRODUCT]) begin
+      error_q       <= error_s1;
+      saturated_x_q <= saturated_x_s1;
+      saturated_y_q <= saturated_y_s1;
     end
   end
 
-  // packed elements select unsigned, so every operand is cast back to signed
+  // One group of eight towers per step, selected by the step bit. The
+  // threshold compare runs beside the multiply and only gates its result.
   always_comb begin
-    for (int unsigned i = 0; i < NUM_TOWERS / 2; i++) begin
-      level1_x_s2[i] = Level1W'(signed'(product_x_s2_q[2*i])) +
-          Level1W'(signed'(product_x_s2_q[2*i+1]));
-      level1_y_s2[i] = Level1W'(signed'(product_y_s2_q[2*i])) +
-          Level1W'(signed'(product_y_s2_q[2*i+1]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      level1_x_s3_q <= level1_x_s2;
-      level1_y_s3_q <= level1_y_s2;
-      tag_s3_q      <= tag_s2_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TOWERS / 4; i++) begin
-      level2_x_s3[i] = Level2W'(signed'(level1_x_s3_q[2*i])) +
-          Level2W'(signed'(level1_x_s3_q[2*i+1]));
-      level2_y_s3[i] = Level2W'(signed'(level1_y_s3_q[2*i])) +
-          Level2W'(signed'(level1_y_s3_q[2*i+1]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      level2_x_s4_q <= level2_x_s3;
-      level2_y_s4_q <= level2_y_s3;
-      tag_s4_q      <= tag_s3_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TOWERS / 8; i++) begin
-      level3_x_s4[i] = Level3W'(signed'(level2_x_s4_q[2*i])) +
-          Level3W'(signed'(level2_x_s4_q[2*i+1]));
-      level3_y_s4[i] = Level3W'(signed'(level2_y_s4_q[2*i])) +
-          Level3W'(signed'(level2_y_s4_q[2*i+1]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      level3_x_s5_q <= level3_x_s4;
-      level3_y_s5_q <= level3_y_s4;
-      tag_s5_q      <= tag_s4_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_TOWERS / 16; i++) begin
-      level4_x_s5[i] = Level4W'(signed'(level3_x_s5_q[2*i])) +
-          Level4W'(signed'(level3_x_s5_q[2*i+1]));
-      level4_y_s5[i] = Level4W'(signed'(level3_y_s5_q[2*i])) +
-          Level4W'(signed'(level3_y_s5_q[2*i+1]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      level4_x_s6_q <= level4_x_s5;
-      level4_y_s6_q <= level4_y_s5;
-      tag_s6_q      <= tag_s5_q;
-    end
-  end
-
-  // last add with half a step for rounding to nearest
-  assign round_s6 = (MET_FULL_W'(1) << shift_q) >> 1;
-
-  always_comb begin
-    full_x_s6 = MET_FULL_W'(signed'(level4_x_s6_q[0])) + MET_FULL_W'(signed'(level4_x_s6_q[1])) +
-        round_s6;
-    full_y_s6 = MET_FULL_W'(signed'(level4_y_s6_q[0])) + MET_FULL_W'(signed'(level4_y_s6_q[1])) +
-        round_s6;
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      full_x_s7_q <= full_x_s6;
-      full_y_s7_q <= full_y_s6;
-      tag_s7_q    <= tag_s6_q;
-    end
-  end
-
-  // tower bits wait for the sums
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      error_q[0]       <= error_s2_q;
-      saturated_x_q[0] <= saturated_x_s2_q;
-      saturated_y_q[0] <= saturated_y_s2_q;
-    end
-  end
-
-  for (genvar k = 1; k < 5; k++) begin : g_bits
-    always_ff @(posedge clk) begin
-      if (valid_q[k+1]) begin
-        error_q[k]       <= error_q[k-1];
-        saturated_x_q[k] <= saturated_x_q[k-1];
-        saturated_y_q[k] <= saturated_y_q[k-1];
+    et_group     = '0;
+    coef_x_group = '0;
+    coef_y_group = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      for (int unsigned j = 0; j < NUM_MULT; j++) begin
+        if (step_q[STEP_PRODUCT+g]) begin
+          et_group[j] |= et_s1_q[g*NUM_MULT+j];
+          coef_x_group[j] |= coef_x_q[g*NUM_MULT+j];
+          coef_y_group[j] |= coef_y_q[g*NUM_MULT+j];
+        end
       end
+    end
+
+    for (int unsigned j = 0; j < NUM_MULT; j++) begin
+      product_x[j] = '0;
+      product_y[j] = '0;
+      if (et_group[j] > min_et_q) begin
+        product_x[j] = MET_PRODUCT_W'(signed'(coef_x_group[j])) *
+            MET_PRODUCT_W'(signed'({1'b0, et_group[j]}));
+        product_y[j] = MET_PRODUCT_W'(signed'(coef_y_group[j])) *
+            MET_PRODUCT_W'(signed'({1'b0, et_group[j]}));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (product_load) begin
+      product_x_q <= product_x;
+      product_y_q <= product_y;
+    end
+  end
+
+  // group trees, packed elements cast back to signed
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_MULT / 2; i++) begin
+      level1_x[i] = LEVEL1_W'(signed'(product_x_q[2*i])) + LEVEL1_W'(signed'(product_x_q[2*i+1]));
+      level1_y[i] = LEVEL1_W'(signed'(product_y_q[2*i])) + LEVEL1_W'(signed'(product_y_q[2*i+1]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (level1_load) begin
+      level1_x_q <= level1_x;
+      level1_y_q <= level1_y;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_MULT / 4; i++) begin
+      level2_x[i] = LEVEL2_W'(signed'(level1_x_q[2*i])) + LEVEL2_W'(signed'(level1_x_q[2*i+1]));
+      level2_y[i] = LEVEL2_W'(signed'(level1_y_q[2*i])) + LEVEL2_W'(signed'(level1_y_q[2*i+1]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (level2_load) begin
+      level2_x_q <= level2_x;
+      level2_y_q <= level2_y;
+    end
+  end
+
+  assign level3_x = LEVEL3_W'(signed'(level2_x_q[0])) + LEVEL3_W'(signed'(level2_x_q[1]));
+  assign level3_y = LEVEL3_W'(signed'(level2_y_q[0])) + LEVEL3_W'(signed'(level2_y_q[1]));
+
+  always_ff @(posedge clk) begin
+    if (level3_load) begin
+      level3_x_q <= level3_x;
+      level3_y_q <= level3_y;
+    end
+  end
+
+  // Crossing sums. The first group adds half a step, for rounding to nearest,
+  // in place of the sum so far.
+  assign round = (MET_FULL_W'(1) << shift_q) >> 1;
+  assign sum_x_base = step_q[STEP_SUM] ? round : sum_x_q;
+  assign sum_y_base = step_q[STEP_SUM] ? round : sum_y_q;
+
+  always_ff @(posedge clk) begin
+    if (sum_load) begin
+      sum_x_q <= sum_x_base + MET_FULL_W'(signed'(level3_x_q));
+      sum_y_q <= sum_y_base + MET_FULL_W'(signed'(level3_y_q));
     end
   end
 
   // arithmetic shift and clamp to 24 bits
-  assign shifted_x_s7 = MET_FULL_W'(signed'(full_x_s7_q) >>> shift_q);
-  assign shifted_y_s7 = MET_FULL_W'(signed'(full_y_s7_q) >>> shift_q);
-  assign clamp_x_s7 = shifted_x_s7[MET_FULL_W-1:MET_SUM_W-1] != '0 &&
-      shifted_x_s7[MET_FULL_W-1:MET_SUM_W-1] != '1;
-  assign clamp_y_s7 = shifted_y_s7[MET_FULL_W-1:MET_SUM_W-1] != '0 &&
-      shifted_y_s7[MET_FULL_W-1:MET_SUM_W-1] != '1;
+  assign shifted_x = MET_FULL_W'(signed'(sum_x_q) >>> shift_q);
+  assign shifted_y = MET_FULL_W'(signed'(sum_y_q) >>> shift_q);
+  assign clamp_x = shifted_x[MET_FULL_W-1:MET_SUM_W-1] != '0 &&
+      shifted_x[MET_FULL_W-1:MET_SUM_W-1] != '1;
+  assign clamp_y = shifted_y[MET_FULL_W-1:MET_SUM_W-1] != '0 &&
+      shifted_y[MET_FULL_W-1:MET_SUM_W-1] != '1;
 
   always_comb begin
-    sums_s7 = '0;
-    sums_s7.tag = tag_s7_q;
+    sums = '0;
+    sums.tag = tag_late_q;
     if (enable_q) begin
-      sums_s7.sums.enable = 1'b1;
-      sums_s7.sums.error = error_q[4];
-      sums_s7.sums.saturated_x = saturated_x_q[4] || clamp_x_s7;
-      sums_s7.sums.saturated_y = saturated_y_q[4] || clamp_y_s7;
-      sums_s7.sums.ex = shifted_x_s7[MET_SUM_W-1:0];
-      sums_s7.sums.ey = shifted_y_s7[MET_SUM_W-1:0];
-      if (clamp_x_s7) begin
-        sums_s7.sums.ex = {
-          shifted_x_s7[MET_FULL_W-1], {(MET_SUM_W - 1) {~shifted_x_s7[MET_FULL_W-1]}}
-        };
-      end
-      if (clamp_y_s7) begin
-        sums_s7.sums.ey = {
-          shifted_y_s7[MET_FULL_W-1], {(MET_SUM_W - 1) {~shifted_y_s7[MET_FULL_W-1]}}
-        };
-      end
+      sums.sums.enable = 1'b1;
+      sums.sums.error = error_q;
+      sums.sums.saturated_x = saturated_x_q || clamp_x;
+      sums.sums.saturated_y = saturated_y_q || clamp_y;
+      sums.sums.ex = clamp_x ? clamp_value(shifted_x[MET_FULL_W-1]) : shifted_x[MET_SUM_W-1:0];
+      sums.sums.ey = clamp_y ? clamp_value(shifted_y[MET_FULL_W-1]) : shifted_y[MET_SUM_W-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      sums_s8_q <= sums_s7;
+    if (step_q[STEP_OUT-1]) begin
+      sums_q <= sums;
     end
   end
 
-  assign met_sums       = sums_s8_q;
-  assign met_sums_valid = valid_q[7];
+  assign met_sums       = sums_q;
+  assign met_sums_valid = step_q[STEP_OUT];
 
 endmodule

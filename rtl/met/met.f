@@ -1,1 +1,2 @@
+gt_met_pkg.sv
 gt_met.sv
