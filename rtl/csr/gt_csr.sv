@@ -29,6 +29,7 @@ module gt_csr
     output gt_tpg_cfg_t                                        csr_tpg_cfg,
     output gt_tet_cfg_t                                        csr_tet_cfg,
     output gt_clu_cfg_t                                        csr_clu_cfg,
+    output gt_met_cfg_t                                        csr_met_cfg,
     output gt_srp_cfg_t                                        csr_srp_cfg,
     output gt_readout_cfg_t                                    csr_readout_cfg,
     output gt_cal_cfg_t                                        csr_cal_cfg,
@@ -390,6 +391,19 @@ module gt_csr
         ctrl_plain[PLAIN_SRP_CFG][SRP_CFG_HALO_DEADLINE_LSB+:SRP_CFG_HALO_DEADLINE_W];
     csr_srp_cfg.halo_enable =
         ctrl_plain[PLAIN_SRP_CFG][SRP_CFG_HALO_ENABLE_LSB+:SRP_CFG_HALO_ENABLE_W];
+  end
+
+  // transverse-energy sums
+  always_comb begin
+    csr_met_cfg.enable = shadow_config[MET_CFG_SHADOW][MET_CFG_ENABLE_LSB];
+    csr_met_cfg.min_et = shadow_config[MET_CFG_SHADOW][MET_CFG_MIN_LSB+:MET_CFG_MIN_W];
+    csr_met_cfg.shift  = shadow_config[MET_CFG_SHADOW][MET_CFG_SHIFT_LSB+:MET_CFG_SHIFT_W];
+    for (int tower = 0; tower < NUM_TOWERS; tower++) begin
+      csr_met_cfg.coef_x[tower] = shadow_config[MET_COEF_SHADOW+tower*MET_COEF_SHADOW_STEP][
+          MET_COEF_CX_LSB+:MET_COEF_CX_W];
+      csr_met_cfg.coef_y[tower] = shadow_config[MET_COEF_SHADOW+tower*MET_COEF_SHADOW_STEP][
+          MET_COEF_CY_LSB+:MET_COEF_CY_W];
+    end
   end
 
   // readout path

@@ -9,6 +9,8 @@ from csr_env import (ACTIVE_OFFSET, BROADCAST_BC0, BXA_CFG, CAL_CFG, CAL_STEP, I
                      TPG_CFG, Env, layout, member)
 
 LEVEL = layout(THROTTLE_LEVEL)
+MET_CFG = layout([("enable", 1, 1), ("min_et", 16, 1), ("shift", 4, 1), ("coef_x", 12, 32),
+                  ("coef_y", 12, 32)])
 INJECT_CONFIG = 4
 
 
@@ -111,6 +113,10 @@ def expected_ports(model):
             window_high=f("TIME_CFG", "THI"), pedestal=f("TIME_PED", "PEDESTAL"),
             amp_min=f("TIME_AMP", "MIN"))),
         cal_zs_mode=f("CAL_CFG", "ZS_MODE")))
+    ports["csr_met_cfg"] = pack(MET_CFG, dict(
+        enable=f("MET_CFG", "ENABLE"), min_et=f("MET_CFG", "MIN"), shift=f("MET_CFG", "SHIFT"),
+        coef_x=[f("MET_COEF", "CX", t) for t in range(32)],
+        coef_y=[f("MET_COEF", "CY", t) for t in range(32)]))
     steps = [pack(CAL_STEP, dict(amplitude=f("CAL_STEP", "AMPLITUDE", j),
                                  count=f("CAL_STEP", "COUNT", j),
                                  tower_mask=f("CAL_MASK", "MASK", j))) for j in range(8)]
@@ -136,7 +142,7 @@ CONFIG_REGISTERS = [r for r in ("ORBIT_LEN", "TIMING_CFG", "LRX_CFG", "LINK_DELA
                                 "TIME_PED", "TIME_AMP", "RIN_TIMEOUT", "FORCE_MASK",
                                 "FILTER_CFG", "FILTER_MIN_STAGE", "FILTER_MAX_STAGE",
                                 "FILTER_PEDESTAL", "FILTER_THR_LOSS", "HIST_MASK", "CAL_CFG",
-                                "CAL_FIRE", "CAL_STEP", "CAL_MASK")]
+                                "CAL_FIRE", "CAL_STEP", "CAL_MASK", "MET_CFG", "MET_COEF")]
 
 
 async def write_all(env, model, orbit_len=None):
