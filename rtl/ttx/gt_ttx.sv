@@ -10,14 +10,17 @@ module gt_ttx
     input  logic                                               tet_ttx_valid,
     input  gt_candidates_t                                     clu_ttx_cand,
     input  logic                                               clu_ttx_valid,
+    input  gt_met_t                                            met_ttx_sums,
+    input  logic                                               met_ttx_valid,
     output logic           [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
     output logic           [   NUM_LANES-1:0]                  ttx_lane_valid
 );
 
-  // The frame is taken from the newest primitives, sums and candidates in
-  // the snapshot cycle, so all three must arrive between capture + 18 and
-  // capture + 25. The next snapshot lands before word 7 leaves, so the
-  // error bits of word 7 are held from the first word on.
+  // The frame is taken from the newest primitives, sums, candidates and
+  // transverse-energy sums in the snapshot cycle, so all four must arrive
+  // between capture + 18 and capture + 25. The next snapshot lands before
+  // word 7 leaves, so the error bits of word 7 are held from the first word
+  // on.
   localparam int unsigned SnapshotDelay = CAPTURE_TO_OUTPUT - 3;
   localparam int unsigned StartDelay = CAPTURE_TO_OUTPUT - 1;
   localparam int unsigned WordW = $clog2(LANE_WORDS);
@@ -30,6 +33,7 @@ module gt_ttx
   localparam int unsigned CandHeaderPadW = LINK_WORD_W - 1 - BUNCH_W - CAND_COUNT_W;
   localparam int unsigned CandWords = MAX_CANDIDATES / CandPerWord;
   localparam int unsigned CandPairW = $clog2(CandWords);
+  localparam int unsigned MetPadW = LINK_WORD_W - 3 - MET_SUM_W;
 
   typedef enum logic [WordW-1:0] {
     WORD_CET0  = 3'd0,
@@ -49,11 +53,13 @@ module gt_ttx
   gt_prim_t                                           prim_latest_q;
   gt_sums_t                                           sums_latest_q;
   gt_candidates_t                                     cand_latest_q;
+  gt_met_t                                            met_latest_q;
   // verilator lint_off UNUSEDSIGNAL
   // the crossing count and the tag of the sums are not sent
   gt_prim_t                                           prim_frame_q;
   gt_sums_t                                           sums_frame_q;
   gt_candidates_t                                     cand_frame_q;
+  gt_met_t                                            met_frame_q;
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                               frame_active_q;
@@ -105,12 +111,19 @@ module gt_ttx
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (met_ttx_valid) begin
+      met_latest_q <= met_ttx_sums;
+    end
+  end
+
   // frame snapshot
   always_ff @(posedge clk) begin
     if (snapshot) begin
       prim_frame_q <= prim_latest_q;
       sums_frame_q <= sums_latest_q;
       cand_frame_q <= cand_latest_q;
+      met_frame_q  <= met_latest_q;
     end
   end
 
@@ -134,7 +147,8 @@ module gt_ttx
     end
   end
 
-  // candidate lane: header, four words of two candidates, crc
+  // candidate lane: header, four words of two candidates, the two
+  // transverse-energy sum words, crc
   assign cand_pair = CandPairW'(word_sel - 1'b1);
 
   always_comb begin
@@ -147,6 +161,22 @@ module gt_ttx
       for (int unsigned j = 0; j < CandPerWord; j++) begin
         cand_word[j*CAND_W+:CAND_W] = cand_frame_q.cand[CandPerWord*cand_pair+j];
       end
+    end else if (word_sel == WordW'(WORD_SUMS0)) begin
+      cand_word = {
+        met_frame_q.sums.enable,
+        met_frame_q.sums.error,
+        met_frame_q.sums.saturated_x,
+        MetPadW'(0),
+        met_frame_q.sums.ex
+      };
+    end else if (word_sel == WordW'(WORD_SUMS1)) begin
+      cand_word = {
+        met_frame_q.sums.enable,
+        met_frame_q.sums.error,
+        met_frame_q.sums.saturated_y,
+        MetPadW'(0),
+        met_frame_q.sums.ey
+      };
     end else if (word_sel == LastWord) begin
       cand_word = {HalfW'(0), lane_crc_final[CAND_LANE]};
     end

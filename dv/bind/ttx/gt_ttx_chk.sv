@@ -9,12 +9,14 @@ module gt_ttx_chk
     input logic                                               tpg_ttx_valid,
     input logic                                               tet_ttx_valid,
     input logic                                               clu_ttx_valid,
+    input logic                                               met_ttx_valid,
     input logic           [NUM_TT_LANES-1:0][LINK_WORD_W-1:0] ttx_lane_data,
     input logic           [   NUM_LANES-1:0]                  ttx_lane_valid,
     input logic                                               snapshot,
     input gt_prim_t                                           prim_latest_q,
     input gt_sums_t                                           sums_latest_q,
-    input gt_candidates_t                                     cand_latest_q
+    input gt_candidates_t                                     cand_latest_q,
+    input gt_met_t                                            met_latest_q
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -35,7 +37,7 @@ module gt_ttx_chk
 
   valid_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> !$isunknown(
-      {bxa_capture, tpg_ttx_valid, tet_ttx_valid, clu_ttx_valid, ttx_lane_valid}
+      {bxa_capture, tpg_ttx_valid, tet_ttx_valid, clu_ttx_valid, met_ttx_valid, ttx_lane_valid}
   ));
 
   lanes_together_a :
@@ -81,17 +83,20 @@ module gt_ttx_chk
   int unsigned prim_count_q;
   int unsigned sums_count_q;
   int unsigned cand_count_q;
+  int unsigned met_count_q;
   int unsigned snapshot_count_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prim_count_q     <= 0;
       sums_count_q     <= 0;
       cand_count_q     <= 0;
+      met_count_q      <= 0;
       snapshot_count_q <= 0;
     end else begin
       prim_count_q     <= prim_count_q + int'(tpg_ttx_valid);
       sums_count_q     <= sums_count_q + int'(tet_ttx_valid);
       cand_count_q     <= cand_count_q + int'(clu_ttx_valid);
+      met_count_q      <= met_count_q + int'(met_ttx_valid);
       snapshot_count_q <= snapshot_count_q + int'(snapshot);
     end
   end
@@ -129,6 +134,34 @@ module gt_ttx_chk
         ) + 1,
         $sampled(
             cand_count_q
+        )
+    );
+
+  met_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> met_count_q == snapshot_count_q + 1)
+  else
+    $error(
+        "frame %0d takes transverse-energy sums number %0d",
+        $sampled(
+            snapshot_count_q
+        ) + 1,
+        $sampled(
+            met_count_q
+        )
+    );
+
+  met_same_crossing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot |-> met_latest_q.tag == prim_latest_q.tag)
+  else
+    $error(
+        "primitives of crossing %0d with transverse-energy sums of crossing %0d",
+        $sampled(
+            prim_latest_q.tag.xing
+        ),
+        $sampled(
+            met_latest_q.tag.xing
         )
     );
 
@@ -195,12 +228,15 @@ module gt_ttx_chk
     else $error("lane %0d crc wrong", lane);
   end
 
-  // candidate lane: fixed zero fields, a count of at most eight, and the
-  // bunch and BC0 tag of lane 0's word 5
+  // candidate lane: fixed zero fields, a count of at most eight, sum words
+  // that agree on their enable and error bits and are zero while disabled,
+  // and the bunch and BC0 tag of lane 0's word 5
   localparam int unsigned TagW = 1 + BUNCH_W;
   localparam int unsigned HeaderPadW = LINK_WORD_W - TagW - CAND_COUNT_W;
-  localparam int unsigned CandWords = MAX_CANDIDATES * CAND_W / LINK_WORD_W;
   localparam int unsigned TagWord = 5;
+  localparam int unsigned MetWordX = 5;
+  localparam int unsigned MetWordY = 6;
+  localparam int unsigned MetPadW = LINK_WORD_W - 3 - MET_SUM_W;
 
   logic [TagW-1:0] cand_tag_q;
   always_ff @(posedge clk) begin
@@ -215,11 +251,29 @@ module gt_ttx_chk
       ttx_lane_data[CAND_LANE][CAND_COUNT_W-1:0] <= CAND_COUNT_W'(MAX_CANDIDATES))
   else $error("candidate header 0x%08x", $sampled(ttx_lane_data[CAND_LANE]));
 
-  cand_zero_words_a :
+  logic [1:0] met_bits_q;
+  always_ff @(posedge clk) begin
+    if (ttx_lane_valid[0] && word_q == MetWordX) begin
+      met_bits_q <= ttx_lane_data[CAND_LANE][LINK_WORD_W-1-:2];
+    end
+  end
+
+  met_pad_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ttx_lane_valid[0] && word_q > CandWords && word_q < FrameWords - 1 |->
-      ttx_lane_data[CAND_LANE] == '0)
-  else $error("candidate word %0d not zero", $sampled(word_q));
+      ttx_lane_valid[0] && (word_q == MetWordX || word_q == MetWordY) |->
+      ttx_lane_data[CAND_LANE][MET_SUM_W+:MetPadW] == '0)
+  else $error("sum word %0d 0x%08x", $sampled(word_q), $sampled(ttx_lane_data[CAND_LANE]));
+
+  met_disabled_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ttx_lane_valid[0] && (word_q == MetWordX || word_q == MetWordY) &&
+      !ttx_lane_data[CAND_LANE][LINK_WORD_W-1] |-> ttx_lane_data[CAND_LANE] == '0)
+  else $error("sum word %0d not zero while disabled", $sampled(word_q));
+
+  met_bits_agree_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ttx_lane_valid[0] && word_q == MetWordY |->
+      ttx_lane_data[CAND_LANE][LINK_WORD_W-1-:2] == met_bits_q)
+  else $error("sum words disagree on the enable or error bit");
 
   cand_crc_half_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -240,10 +294,12 @@ bind gt_ttx gt_ttx_chk u_gt_ttx_chk (
     .tpg_ttx_valid (tpg_ttx_valid),
     .tet_ttx_valid (tet_ttx_valid),
     .clu_ttx_valid (clu_ttx_valid),
+    .met_ttx_valid (met_ttx_valid),
     .ttx_lane_data (ttx_lane_data),
     .ttx_lane_valid(ttx_lane_valid),
     .snapshot      (snapshot),
     .prim_latest_q (prim_latest_q),
     .sums_latest_q (sums_latest_q),
-    .cand_latest_q (cand_latest_q)
+    .cand_latest_q (cand_latest_q),
+    .met_latest_q  (met_latest_q)
 );

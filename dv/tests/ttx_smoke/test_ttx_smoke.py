@@ -9,7 +9,7 @@ from unit_reset import start_in_reset
 TOWERS = 32
 # from the capture inside the block, a cycle behind the capture phase at the ports
 CAPTURE_TO_OUTPUT = 29
-# arrival window of primitives, sums and candidates after the capture
+# arrival window of primitives, sums, candidates and transverse-energy sums after the capture
 EARLIEST, LATEST = 18, 25
 
 
@@ -26,13 +26,17 @@ def crc16(words_and_widths):
 
 def random_crossing(rng, xing, bunch):
     count = rng.randint(0, 8)
+    # the sums unit gives zero sums and bits while disabled
+    met = dict(met_bits=rng.getrandbits(4), ex=rng.getrandbits(24), ey=rng.getrandbits(24))
+    if not met["met_bits"] >> 3:
+        met = dict(met_bits=0, ex=0, ey=0)
     return dict(bc0=int(bunch == 0), bunch=bunch, xing=xing,
                 error=rng.getrandbits(32), fine_grain=rng.getrandbits(32),
                 cet=[rng.getrandbits(8) for _ in range(TOWERS)],
                 quadrant=[rng.getrandbits(19) for _ in range(4)], total=rng.getrandbits(21),
                 above_min=rng.getrandbits(1), above_max=rng.getrandbits(1),
                 in_window=rng.getrandbits(1), count=count,
-                cand=[rng.getrandbits(16) if k < count else 0 for k in range(8)])
+                cand=[rng.getrandbits(16) if k < count else 0 for k in range(8)], **met)
 
 
 def tag_fields(c):
@@ -54,6 +58,17 @@ def cand_word(c):
     return pack(tag_fields(c) + [(c["count"], 4)] + [(v, 16) for v in reversed(c["cand"])])
 
 
+def met_word(c):
+    return pack(tag_fields(c) + [(c["met_bits"], 4), (c["ex"], 24), (c["ey"], 24)])
+
+
+def sum_words(c):
+    """Lane 2 words 5 and 6: enable, error, the saturation bit of the sum, five zeros, the sum."""
+    enable, error, saturated_x, saturated_y = ((c["met_bits"] >> (3 - k)) & 1 for k in range(4))
+    return [pack([(enable, 1), (error, 1), (saturated, 1), (0, 5), (value, 24)])
+            for saturated, value in ((saturated_x, c["ex"]), (saturated_y, c["ey"]))]
+
+
 def expected_frame(c):
     cet = c["cet"]
     lanes = []
@@ -72,7 +87,7 @@ def expected_frame(c):
         words.append((error_half << 16) | crc)
         lanes.append(words)
     words = [pack([(c["bc0"], 1), (c["bunch"], 12), (0, 15), (c["count"], 4)])]
-    words += [(c["cand"][2 * w + 1] << 16) | c["cand"][2 * w] for w in range(4)] + [0, 0]
+    words += [(c["cand"][2 * w + 1] << 16) | c["cand"][2 * w] for w in range(4)] + sum_words(c)
     words.append(crc16([(w, 32) for w in words] + [(0, 16)]))
     lanes.append(words)
     return list(zip(*lanes))
@@ -80,7 +95,8 @@ def expected_frame(c):
 
 async def reset(dut):
     await start_in_reset(dut, ("bxa_capture", "tpg_ttx_valid", "tet_ttx_valid", "tpg_ttx_prim", "tet_ttx_sums",
-                               "clu_ttx_valid", "clu_ttx_cand"), cycles_after=0)
+                               "clu_ttx_valid", "clu_ttx_cand", "met_ttx_valid", "met_ttx_sums"),
+                         cycles_after=0)
     await FallingEdge(dut.clk)
 
 
@@ -100,6 +116,7 @@ async def run_frames(dut, rng, captures, spacing):
         schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["prim"] = prim_word(c)
         schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["sums"] = sums_word(c)
         schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["cand"] = cand_word(c)
+        schedule.setdefault(capture + rng.randint(EARLIEST, LATEST), {})["met"] = met_word(c)
         for word, pair in enumerate(expected_frame(c)):
             expected[capture + CAPTURE_TO_OUTPUT + word] = pair
 
@@ -125,9 +142,11 @@ async def run_frames(dut, rng, captures, spacing):
         dut.tpg_ttx_valid.value = int("prim" in events)
         dut.tet_ttx_valid.value = int("sums" in events)
         dut.clu_ttx_valid.value = int("cand" in events)
+        dut.met_ttx_valid.value = int("met" in events)
         dut.tpg_ttx_prim.value = events.get("prim", rng.getrandbits(349))
         dut.tet_ttx_sums.value = events.get("sums", rng.getrandbits(129))
         dut.clu_ttx_cand.value = events.get("cand", rng.getrandbits(161))
+        dut.met_ttx_sums.value = events.get("met", rng.getrandbits(81))
     assert not expected
     return words
 
