@@ -1,0 +1,2 @@
+gt_met_pkg.sv
+gt_met.sv
