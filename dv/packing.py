@@ -56,10 +56,10 @@ TIMING = Layout(
 )
 RECORD = Layout(
     ("prim_single", 1), ("prim_bad", 1), ("flag_single", 1), ("flag_bad", 1),
-    ("cand_single", 1), ("cand_bad", 1), ("cand_count", 4), ("cand", 128), ("cet", 256),
-    ("fine_grain", 32), ("tower_error", 32), ("in_window", 1), ("above_max", 1), ("above_min", 1),
-    ("bc0_tag", 1), ("bunch", 12), ("total", 21), ("quadrant", 76), ("flag", 64),
-    ("class_code", 64), ("halo_missing", 8),
+    ("cand_single", 1), ("cand_bad", 1), ("met", 52), ("cand_count", 4), ("cand", 128),
+    ("cet", 256), ("fine_grain", 32), ("tower_error", 32), ("in_window", 1), ("above_max", 1),
+    ("above_min", 1), ("bc0_tag", 1), ("bunch", 12), ("total", 21), ("quadrant", 76),
+    ("flag", 64), ("class_code", 64), ("halo_missing", 8),
 )
 CAL_MARK = Layout(("calibration", 1), ("step", 3), ("pulse", 8), ("amplitude", 12))
 DESC = Layout(("renumbered", 1), ("event_type", 3), ("event_number", 24), ("bunch", 12),

@@ -23,7 +23,7 @@ TIME_CFG = Layout(("mode", 2), ("window_low", 8), ("window_high", 8), ("pedestal
 TIME_SETTINGS = TIME_CFG.pack(mode=2, window_low=48, window_high=80, pedestal=100, amp_min=60)
 # the same settings as a calibration slot carries them, with channel timing off
 TIME_SETTINGS_OFF = TIME_CFG.pack(mode=0, window_low=48, window_high=80, pedestal=100, amp_min=60)
-INJECT = Layout(("target", 3), ("link", 5), ("bit_a", 7), ("bit_b", 7))
+INJECT = Layout(("target", 3), ("link", 5), ("bit_a", 7), ("bit_b", 7), ("word", 2))
 BCAST = Layout(("slot", 3), ("event_number", 24), ("bunch", 12), ("flag", 64),
                ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16), ("time_cfg", 52),
                ("calibration", 1))
