@@ -21,6 +21,8 @@ module gt_l1b
     input  logic                               srp_l1b_valid,
     input  gt_candidates_t                     clu_l1b_cand,
     input  logic                               clu_l1b_valid,
+    input  gt_met_t                            met_l1b_sums,
+    input  logic                               met_l1b_valid,
     // slot opened for a normal event
     output gt_slot_bcast_t                     l1b_rin_bcast,
     output logic                               l1b_rin_bcast_valid,
@@ -84,6 +86,8 @@ module gt_l1b
       .srp_l1b_valid           (srp_l1b_valid),
       .clu_l1b_cand            (clu_l1b_cand),
       .clu_l1b_valid           (clu_l1b_valid),
+      .met_l1b_sums            (met_l1b_sums),
+      .met_l1b_valid           (met_l1b_valid),
       .lbuf_events_lookup      (lbuf_events_lookup),
       .lbuf_events_lookup_valid(lbuf_events_lookup_valid),
       .lbuf_events_lookup_new  (lbuf_events_lookup_new)

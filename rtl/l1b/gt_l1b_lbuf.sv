@@ -17,6 +17,8 @@ module gt_l1b_lbuf
     input  logic                            srp_l1b_valid,
     input  gt_candidates_t                  clu_l1b_cand,
     input  logic                            clu_l1b_valid,
+    input  gt_met_t                         met_l1b_sums,
+    input  logic                            met_l1b_valid,
     // decoded record of the crossing in progress
     output gt_l1b_lookup_t                  lbuf_events_lookup,
     output logic                            lbuf_events_lookup_valid,
@@ -52,6 +54,13 @@ module gt_l1b_lbuf
   logic                [    LB_INDEX_W-1:0] cand_index_q;
   gt_l1b_cand_part_t                        cand_words;
   logic                                     cand_inject;
+  code_word_t          [    CAND_WORDS-1:0] cand_wdata;
+
+  // sums staging, added into the candidate part at its write
+  gt_l1b_cand_part_t                        met_words;
+  code_word_t                               met_code;
+  code_word_t                               met_code_q;
+  logic                                     met_have_q;
 
   code_word_t                               inject_mask;
   logic                                     unused_inputs;
@@ -110,6 +119,8 @@ module gt_l1b_lbuf
     tet_l1b_sums.tag,
     clu_l1b_cand.tag.bc0_tag,
     clu_l1b_cand.tag.bunch,
+    met_l1b_sums.tag,
+    met_words[CAND_MET_WORD*WORD_DATA_W-1:0],
     flag_part.spare,
     cand_part.spare
   };
@@ -159,6 +170,11 @@ module gt_l1b_lbuf
     cand_words.stamp = clu_l1b_cand.tag.xing[XING_W-1:LB_INDEX_W];
     cand_words.count = clu_l1b_cand.count;
     cand_words.cand  = clu_l1b_cand.cand;
+  end
+
+  always_comb begin
+    met_words     = '0;
+    met_words.met = met_l1b_sums.sums;
   end
 
   // encoders
@@ -215,12 +231,16 @@ module gt_l1b_lbuf
         .code(code)
     );
 
-    if (word == 0) begin : g_inject
-      assign cand_code[word] = code ^ (cand_inject ? inject_mask : '0);
-    end else begin : g_plain
-      assign cand_code[word] = code;
-    end
+    assign cand_code[word] = code
+        ^ ((cand_inject && (csr_inject.word == INJECT_WORD_W'(word))) ? inject_mask : '0);
   end
+
+  gt_secded_enc #(
+      .DATA_W(WORD_DATA_W)
+  ) u_met_enc (
+      .data(met_words[CAND_MET_WORD*WORD_DATA_W+:WORD_DATA_W]),
+      .code(met_code)
+  );
 
   // staging registers
   always_ff @(posedge clk) begin
@@ -250,13 +270,28 @@ module gt_l1b_lbuf
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (met_l1b_valid) begin
+      met_code_q <= met_code;
+    end
+  end
+
+  // The code is linear and the sums fill bits that are zero in the candidate
+  // word, so the two codes are added at the write. Each side is then encoded
+  // as it arrives, whichever of the two comes last.
+  always_comb begin
+    cand_wdata                = cand_code_q;
+    cand_wdata[CAND_MET_WORD] = cand_code_q[CAND_MET_WORD] ^ met_code_q;
+  end
+
   // A part waits for the first cycle that is not the read phase, so a
   // macro never sees a write and a read together. Each part has its own
-  // column of macros, so the writes of different parts may meet.
+  // column of macros, so the writes of different parts may meet. The
+  // candidate part also waits for the sums of its crossing.
   assign read_now   = read_armed_q && (tcd_timing.phase == READ_PHASE);
   assign prim_write = prims_have_q && sums_have_q && !read_now;
   assign flag_write = flag_have_q && !read_now;
-  assign cand_write = cand_have_q && !read_now;
+  assign cand_write = cand_have_q && met_have_q && !read_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,6 +299,7 @@ module gt_l1b_lbuf
       sums_have_q  <= 1'b0;
       flag_have_q  <= 1'b0;
       cand_have_q  <= 1'b0;
+      met_have_q   <= 1'b0;
     end else begin
       if (tpg_l1b_valid || prim_write) begin
         prims_have_q <= tpg_l1b_valid;
@@ -276,6 +312,9 @@ module gt_l1b_lbuf
       end
       if (clu_l1b_valid || cand_write) begin
         cand_have_q <= clu_l1b_valid;
+      end
+      if (met_l1b_valid || cand_write) begin
+        met_have_q <= met_l1b_valid;
       end
     end
   end
@@ -393,7 +432,7 @@ module gt_l1b_lbuf
       .ce   (read_now || cand_write),
       .we   (cand_write),
       .addr (read_now ? read_tag_q[LB_INDEX_W-1:0] : cand_index_q),
-      .wdata(cand_code_q),
+      .wdata(cand_wdata),
       .rdata(cand_rdata)
   );
 
@@ -519,6 +558,7 @@ module gt_l1b_lbuf
     if (!lookup.record.cand_bad) begin
       lookup.record.cand_count = cand_part.count;
       lookup.record.cand       = cand_part.cand;
+      lookup.record.met        = cand_part.met;
     end
   end
 

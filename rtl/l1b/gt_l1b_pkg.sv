@@ -13,7 +13,9 @@ package gt_l1b_pkg;
   localparam int unsigned PRIM_CODE_W = PRIM_WORDS * WORD_CODE_W;
   localparam int unsigned FLAG_CODE_W = FLAG_WORDS * WORD_CODE_W;
   localparam int unsigned CAND_CODE_W = CAND_WORDS * WORD_CODE_W;
+  localparam int unsigned CAND_MET_WORD = 2;
   localparam int unsigned INJECT_BIT_W = 7;
+  localparam int unsigned INJECT_WORD_W = 2;
 
   // buffer macros, 4 deep by 2 wide for the primitive part, 4 deep for the
   // flags and 4 deep for the candidates
@@ -73,9 +75,10 @@ package gt_l1b_pkg;
     logic [NUM_TOWERS-1:0][1:0] flag;
   } gt_l1b_flag_part_t;
 
-  // candidate part, word 0 holds candidates 0 to 3 for the injection target
+  // candidate part, words 0 and 1 hold the candidates and word 2 the sums
   typedef struct packed {
-    logic [53:0]                        spare;
+    logic [1:0]                         spare;
+    gt_met_sums_t                       met;
     logic [LB_STAMP_W-1:0]              stamp;
     logic [CAND_COUNT_W-1:0]            count;
     gt_candidate_t [MAX_CANDIDATES-1:0] cand;

@@ -464,6 +464,8 @@ module gt_top
       .srp_l1b_valid       (srp_l1b_valid),
       .clu_l1b_cand        (clu_cand),
       .clu_l1b_valid       (clu_cand_valid),
+      .met_l1b_sums        ('0),
+      .met_l1b_valid       ('0),
       .l1b_rin_bcast       (l1b_rin_bcast),
       .l1b_rin_bcast_valid (l1b_rin_bcast_valid),
       .l1b_rin_timeout     (l1b_rin_timeout),

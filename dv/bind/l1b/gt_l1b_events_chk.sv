@@ -120,11 +120,11 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |=> !desc_valid)
   else $error("popped descriptor still shown");
 
-  // a bad candidate part reaches the fragment as count 0 and zero positions
+  // a bad candidate part reaches the fragment as count 0, zero positions and zero sums
   desc_cand_bad_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && desc.record.cand_bad |-> desc.record.cand_count == '0
-      && desc.record.cand == '0)
+      && desc.record.cand == '0 && desc.record.met == '0)
   else $error("bad candidate part with candidates in its descriptor");
 
   desc_mark_kept_a :

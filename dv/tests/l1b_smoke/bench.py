@@ -8,7 +8,8 @@ from cocotb.triggers import FallingEdge, Timer
 
 from packing import CAL_MARK, DESC, RECORD, TIMING, array_pack
 from structs import (
-    BCAST, BUSY, CANDS, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, NORMAL, PRIM,
+    BCAST, BUSY, CANDS, EMPTY, EVENTS, FLUSHED, FORCED_FLAGS, INJECT, LOST, MET, MET_SUMS, NORMAL,
+    PRIM,
     READOUT_CFG, READY, SRFLAGS, SUMS, TIME_SETTINGS, TIME_SETTINGS_OFF, TOWERS, WARNING,
 )
 
@@ -51,6 +52,10 @@ class Bench:
         self.prim_rows = {}
         self.flag_rows = {}
         self.cand_rows = {}
+        # random sums only where a test asks for them, from a stream of their own
+        self.met_sums = False
+        self.met_rng = random.Random(seed + 1000)
+        self.met = {}
         self.lookups = {}
         self.accepted = {}
         self.inject = None
@@ -93,12 +98,13 @@ class Bench:
             zs_minimal=self.zs[2], timeout=self.timeout_field, time_cfg=TIME_SETTINGS,
             cal_zs_mode=self.cal_zs_mode)
         dut.csr_inject.value = 0
-        for name in ("tpg_l1b", "tet_l1b", "srp_l1b", "clu_l1b"):
+        for name in ("tpg_l1b", "tet_l1b", "srp_l1b", "clu_l1b", "met_l1b"):
             getattr(dut, name + "_valid").value = 0
         dut.tpg_l1b_prim.value = 0
         dut.tet_l1b_sums.value = 0
         dut.srp_l1b_flags.value = 0
         dut.clu_l1b_cand.value = 0
+        dut.met_l1b_sums.value = 0
         dut.evb_l1b_release.value = 0
         dut.evb_l1b_desc_pop.value = 0
         for _ in range(3):
@@ -129,8 +135,21 @@ class Bench:
                                       cand_lag=rng.randint(1, CAND_LAG_MAX))
         return self.records[xing]
 
+    def met_of(self, xing):
+        if not self.met_sums:
+            return {}
+        if xing not in self.met:
+            rng = self.met_rng
+            self.met[xing] = dict(enable=1, error=rng.getrandbits(1),
+                                  saturated_x=rng.getrandbits(1), saturated_y=rng.getrandbits(1),
+                                  ex=rng.getrandbits(24), ey=rng.getrandbits(24))
+        return self.met[xing]
+
     def inject_kind(self, target):
         if self.inject is None or self.inject["target"] != target:
+            return None
+        # codeword 3 of the candidate part does not exist, so nothing is flipped
+        if target == 5 and self.inject.get("word", 0) == 3:
             return None
         if self.inject["bit_a"] >= 72 and self.inject["bit_b"] >= 72:
             return None
@@ -144,6 +163,7 @@ class Bench:
         dut.tet_l1b_valid.value = 0
         dut.srp_l1b_valid.value = 0
         dut.clu_l1b_valid.value = 0
+        dut.met_l1b_valid.value = 0
         prim_x = self.xing - PRIM_DELAY
         if prim_x >= 0 and prim_x not in self.skip:
             rec = self.record_of(prim_x)
@@ -172,6 +192,15 @@ class Bench:
                     count=rec["cand_count"], cand=rec["cand"])
                 dut.clu_l1b_valid.value = 1
                 self.cand_rows[cand_x % 1024] = dict(xing=cand_x, inject=self.inject_kind(5))
+            # The sums, zero as with the feature off, come 0 to 6 cycles after the candidates
+            # within the same limit. Their lag comes from the crossing number, so the random
+            # stream stays as it was.
+            met_lag = rec["cand_lag"] + cand_x % (CAND_LAG_MAX - rec["cand_lag"] + 1)
+            if (PRIM_PHASE - 1) + met_lag == offset + 8 * late:
+                dut.met_l1b_sums.value = MET.pack(
+                    tag_bc0=rec["bc0_tag"], tag_bunch=rec["bunch"], tag_xing=cand_x & 0xFFFF,
+                    **self.met_of(cand_x))
+                dut.met_l1b_valid.value = 1
         flag_x = self.xing - FLAG_DELAY
         if flag_x >= 0 and flag_x not in self.skip and self.phase == FLAG_PHASE:
             rec = self.record_of(flag_x)
@@ -233,7 +262,8 @@ class Bench:
                 status["cand_single"] = 1
                 counts["single"] += 1
             rec = self.record_of(cand["xing"])
-            record.update(cand_count=rec["cand_count"], cand=array_pack(rec["cand"], 16))
+            record.update(cand_count=rec["cand_count"], cand=array_pack(rec["cand"], 16),
+                          met=MET_SUMS.pack(**self.met_of(cand["xing"])))
         self.lookups[self.xing] = dict(record=RECORD.pack(**status, **record), flag=record["flag"])
         # the counters see every L1A that takes a FIFO entry
         for _ in range(self.accepted.pop(self.xing, 0)):

@@ -11,6 +11,9 @@ SUMS = Layout(*TAG, ("quadrant", 76), ("total", 21), ("above_min", 1), ("above_m
 SRFLAGS = Layout(*TAG, ("halo_missing", 8), ("tower_error", 32), ("class_code", 64),
                  ("flag", 64))
 CANDS = Layout(*TAG, ("count", 4), ("cand", 128))
+MET_SUMS = Layout(("enable", 1), ("error", 1), ("saturated_x", 1), ("saturated_y", 1),
+                  ("ex", 24), ("ey", 24))
+MET = Layout(*TAG, *MET_SUMS.fields)
 READOUT_CFG = Layout(
     ("latency", 10), ("zs_mode", 2), ("zs_normal", 16), ("zs_minimal", 16),
     ("force_mask", 32 * 25), ("timeout", 8), ("filter_enable", 1), ("filter_min", 28),

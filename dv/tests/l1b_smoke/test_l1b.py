@@ -87,6 +87,34 @@ async def stale_and_ecc(dut):
 
 
 @cocotb.test(timeout_time=360, timeout_unit="us")
+async def candidate_codeword_select(dut):
+    """Random sums in the candidate part, and injections into each codeword select: word 1 and
+    word 2 of the candidate part, word 3 that flips nothing, and a primitive part that keeps word 0."""
+    bench = Bench(dut, seed=19, latency=30, timeout=40)
+    bench.met_sums = True
+    # the candidates of the third or fourth crossing before an injection take it, so both are read
+    injects = {
+        40: dict(target=5, word=1, bit_a=7, bit_b=7),
+        50: dict(target=5, word=2, bit_a=3, bit_b=50),
+        60: dict(target=5, word=2, bit_a=70, bit_b=70),
+        70: dict(target=5, word=2, bit_a=20, bit_b=20),
+        80: dict(target=5, word=3, bit_a=1, bit_b=2),
+        90: dict(target=1, word=2, bit_a=5, bit_b=5),
+    }
+    bench.injects.update(injects)
+    for xing in injects:
+        for read in (xing - 4, xing - 3):
+            bench.commands[read + bench.latency] = {"l1a"}
+    for xing in range(30, 140, 7):
+        bench.commands.setdefault(xing, {"l1a"})
+    await bench.start()
+    await bench.run(150)
+    await bench.drain()
+    assert bench.counts["single"] == 4 and bench.counts["double"] == 1, bench.counts
+    assert bench.counts["stale"] == 0, bench.counts
+
+
+@cocotb.test(timeout_time=360, timeout_unit="us")
 async def lost_resync_ecr(dut):
     """FIFO overflow, deferred ECR, resync with an L1A and flushed runs from two resyncs."""
     bench = Bench(dut, seed=13, latency=20, timeout=200)
