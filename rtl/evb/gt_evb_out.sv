@@ -87,6 +87,8 @@ module gt_evb_out
   words_t trigger_beat;
   words_t flag_beat;
   words_t cand_beat;
+  logic [WORD_W-1:0] met_x_word;
+  logic [WORD_W-1:0] met_y_word;
   logic [WORD_W-1:0] cal_word;
 
   logic seq_stream_valid;
@@ -145,6 +147,7 @@ module gt_evb_out
     record_status.cand_bad        = desc_q.record.cand_bad;
     record_status.renumbered      = desc_q.renumbered;
     record_status.calibration     = desc_q.cal.calibration;
+    record_status.met_enable      = desc_q.record.met.enable;
     decision_status.filter_enable = build_out_decision.filter_enable;
     decision_status.above_min     = build_out_decision.above_min;
     decision_status.above_max     = build_out_decision.above_max;
@@ -159,6 +162,7 @@ module gt_evb_out
       record_status.cand_bad    = l1b_evb_desc.record.cand_bad;
       record_status.renumbered  = l1b_evb_desc.renumbered;
       record_status.calibration = l1b_evb_desc.cal.calibration;
+      record_status.met_enable  = l1b_evb_desc.record.met.enable;
     end
   end
 
@@ -264,10 +268,28 @@ module gt_evb_out
     end
   end
 
+  // sum words as read, zero for a bad candidate part
+  assign met_x_word = {
+    desc_q.record.met.enable,
+    desc_q.record.met.error,
+    desc_q.record.met.saturated_x,
+    MET_WORD_ZERO_W'(0),
+    desc_q.record.met.ex
+  };
+  assign met_y_word = {
+    desc_q.record.met.enable,
+    desc_q.record.met.error,
+    desc_q.record.met.saturated_y,
+    MET_WORD_ZERO_W'(0),
+    desc_q.record.met.ey
+  };
+
   always_comb begin
     cand_beat = '0;
     if (section_beat_q == '0) begin
       cand_beat[0] = {CAND_BLOCK_MARKER, (WORD_W - 8)'(desc_q.record.cand_count)};
+      cand_beat[1] = met_x_word;
+      cand_beat[2] = met_y_word;
     end else begin
       cand_beat = desc_q.record.cand;
     end

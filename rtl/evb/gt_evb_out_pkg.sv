@@ -10,6 +10,7 @@ package gt_evb_out_pkg;
   localparam int unsigned SECTION_INDEX_W = 2;
 
   localparam int unsigned CAND_BEATS = CAND_BLOCK_BEATS;
+  localparam int unsigned MET_WORD_ZERO_W = WORD_W - 3 - MET_SUM_W;
 
   // header, trigger, flag and candidate blocks and trailer around the data blocks
   localparam int unsigned FIXED_BEATS = 1 + TRIGGER_BEATS + FLAG_BEATS + CAND_BEATS + 1;
@@ -32,7 +33,8 @@ package gt_evb_out_pkg;
   } gt_evb_out_beat_t;
 
   typedef struct packed {
-    logic [2:0] zero;
+    logic [1:0] zero;
+    logic       met_enable;
     logic       calibration;
     logic       cand_bad;
     logic       cand_single;

@@ -32,6 +32,7 @@ module gt_evb_out_chk
   localparam logic [FRAG_LEN_W-1:0] CandBeat = FRAG_LEN_W'(1 + 4 + 2);
   localparam logic [FRAG_LEN_W-1:0] FirstBlockBeat = CandBeat + FRAG_LEN_W'(CAND_BLOCK_BEATS);
   localparam logic [FRAG_VERSION_W-1:0] VersionTiming = 4'd2;
+  localparam int unsigned MetStatusBit = 13;
 
   typedef logic [BEAT_W/WordW-1:0][WordW-1:0] words_t;
 
@@ -67,6 +68,9 @@ module gt_evb_out_chk
   logic [CAND_COUNT_W-1:0] cand_count_q;
   gt_cal_mark_t cal_q;
   gt_candidate_t [MAX_CANDIDATES-1:0] cand_q;
+  gt_met_sums_t met_q;
+  logic cand_bad_q;
+  words_t cand_head;
   logic body_beat;
 
   assign words = m_axis_tdata;
@@ -152,7 +156,7 @@ module gt_evb_out_chk
 
   header_version_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frag_start |-> words[1][24:12] == '0 && words[3][31:29] == '0)
+      frag_start |-> words[1][24:12] == '0 && words[3][31:30] == '0)
   else
     $error(
         "header word 1 %08x or status %04x malformed", $sampled(words[1]), $sampled(words[3][31:16])
@@ -179,6 +183,20 @@ module gt_evb_out_chk
       |-> words[3][StatusLsb+10+:2] == {l1b_evb_desc.record.cand_bad,
                                        l1b_evb_desc.record.cand_single})
   else $error("candidate status differs from the record");
+
+  // sums enable bit only from a record that has it, in the fragments that carry the record status
+  met_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop && !resync |-> words[3][StatusLsb+MetStatusBit] ==
+      (header_type != EVENT_LOST && header_type != EVENT_FLUSHED
+      && l1b_evb_desc.record.met.enable))
+  else $error("sums status bit differs from the record");
+
+  met_status_short_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_start && (header_type == EVENT_LOST || header_type == EVENT_FLUSHED)
+      |-> !words[3][StatusLsb+MetStatusBit])
+  else $error("sums status bit in a lost or flushed fragment");
 
   // calibration mark in normal and empty headers, none in the others
   cal_status_a :
@@ -239,14 +257,29 @@ module gt_evb_out_chk
     if (evb_l1b_desc_pop) begin
       cand_count_q <= l1b_evb_desc.record.cand_count;
       cand_q       <= l1b_evb_desc.record.cand;
+      met_q        <= l1b_evb_desc.record.met;
+      cand_bad_q   <= l1b_evb_desc.record.cand_bad;
       cal_q        <= l1b_evb_desc.cal;
     end
   end
 
+  always_comb begin
+    cand_head    = '0;
+    cand_head[0] = {CAND_BLOCK_MARKER, (WordW - 8)'(cand_count_q)};
+    cand_head[1] = {met_q.enable, met_q.error, met_q.saturated_x, 5'b0, met_q.ex};
+    cand_head[2] = {met_q.enable, met_q.error, met_q.saturated_y, 5'b0, met_q.ey};
+  end
+
   cand_header_a :
   assert property (@(posedge clk) disable iff (!rst_n) body_beat && count_q == CandBeat |->
-      m_axis_tdata == BEAT_W'({CAND_BLOCK_MARKER, (WordW - 8)'(cand_count_q)}))
+      m_axis_tdata == cand_head)
   else $error("candidate block opens with %032x", $sampled(m_axis_tdata));
+
+  met_words_bad_part_a :
+  assert property (@(posedge clk) disable iff (!rst_n) body_beat && count_q == CandBeat
+      && cand_bad_q |-> words[1] == '0 && words[2] == '0)
+  else
+    $error("sum words %08x %08x from a bad candidate part", $sampled(words[1]), $sampled(words[2]));
 
   cand_positions_a :
   assert property (@(posedge clk) disable iff (!rst_n) body_beat
