@@ -285,7 +285,7 @@ The flops that channel timing adds to each readout input are listed below, 1,098
 Latency buffer
 ~~~~~~~~~~~~~~
 
-The record of a crossing is kept in three parts, and each part has a column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
+The record of a crossing is kept in three parts, and each part has a column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle, and the candidate part waits for the transverse-energy sums of its crossing as well. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +307,8 @@ The record of a crossing is kept in three parts, and each part has a column of `
      - 3
      - 216
      - 4
-     - C + 23, from gt_clu
-     - C + 24
+     - C + 23 from gt_clu, sums at C + 26 from gt_met
+     - C + 27
    * - flag
      - 3
      - 216
@@ -318,16 +318,37 @@ The record of a crossing is kept in three parts, and each part has a column of `
 
 Every crossing reads all three columns at the same row in phase 2. A write that falls on that cycle waits one cycle, which a staged part can afford because the next part of its kind comes eight cycles later. Each column therefore sees one write and one read per crossing and never two accesses in a cycle. Writes of different parts may share a cycle because they use different macros. The checker bound to ``gt_l1b_lbuf`` asserts the single access for every column.
 
-The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count with the upper six bits of the crossing tag in word 2. The candidates of a crossing are written about ``8 D - 2`` cycles before its flags. The smallest legal latency waits for the flag part and therefore also finds the candidate part, and the checker asserts that a read which finds the flag part of a crossing in its row also finds the candidate part there.
+The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count, the upper six bits of the crossing tag and the transverse-energy sums (``gt_met_sums_t``) in word 2:
 
-Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-An L1A FIFO entry is a ``gt_frag_desc_t`` of 806 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits, the calibration mark 24 and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
+   * - Word 2 data bits
+     - Content
+   * - 3:0
+     - candidate count
+   * - 9:4
+     - stamp, bits 15:10 of the crossing tag
+   * - 33:10
+     - ``ey``
+   * - 57:34
+     - ``ex``
+   * - 58, 59, 60, 61
+     - ``saturated_y``, ``saturated_x``, ``error``, ``enable``
+   * - 63:62
+     - zero
+
+The part is written in the cycle after both the candidates and the sums of its crossing have arrived, so it follows whichever comes later, and it does not depend on the three cycles between them. The sums are encoded on their own when they arrive, and their code word is added (XOR) to word 2 of the candidates at the write. This gives the right check bits because the code is linear and the two halves of word 2 never share a bit, and it keeps both encoders at the inputs. With the feature disabled the sums and their code word are zero, so every row is written as before. With the wait for the read phase the part is written by C + 28, at least ``8 D - 6`` cycles before the flags of its crossing. ``INJECT.WORD`` chooses the word of the candidate part that an injection flips, and the primitive and flag parts always take it in word 0. The smallest legal latency waits for the flag part and therefore also finds the candidate part, and the checker asserts that a read which finds the flag part of a crossing in its row also finds the candidate part there.
+
+Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates and sums of the event, by count 0, zero positions and zero sums. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
+
+An L1A FIFO entry is a ``gt_frag_desc_t`` of 858 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits, the calibration mark 24 and the record 759, of which the candidates and sums take 186 (count, eight positions, the 52 bits of the sums and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates and sums.
 
 Output handler
 ~~~~~~~~~~~~~~
 
-The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
+The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions, and the two sum words in words 1 and 2 of the first candidate beat, are those of the record as the latency buffer decoded it, which already holds count 0, zero positions and zero sums for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits and the enable bit of the sums (status bit 13) go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
 
 Calibration sequencer
 ---------------------
