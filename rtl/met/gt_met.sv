@@ -29,7 +29,6 @@ module gt_met
   logic product_load;
   logic level1_load;
   logic level2_load;
-  logic level3_load;
   logic sum_load;
 
   // stage copies of the settings
@@ -73,10 +72,6 @@ module gt_met
   logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_y;
   logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_x_q;
   logic [NUM_MULT/4-1:0][LEVEL2_W-1:0] level2_y_q;
-  logic [LEVEL3_W-1:0] level3_x;
-  logic [LEVEL3_W-1:0] level3_y;
-  logic [LEVEL3_W-1:0] level3_x_q;
-  logic [LEVEL3_W-1:0] level3_y_q;
 
   // crossing sums
   logic [MET_FULL_W-1:0] round;
@@ -105,12 +100,11 @@ module gt_met
   assign product_load = |step_q[STEP_PRODUCT+:NUM_GROUPS];
   assign level1_load  = |step_q[STEP_LEVEL1+:NUM_GROUPS];
   assign level2_load  = |step_q[STEP_LEVEL2+:NUM_GROUPS];
-  assign level3_load  = |step_q[STEP_LEVEL3+:NUM_GROUPS];
   assign sum_load     = |step_q[STEP_SUM+:NUM_GROUPS];
 
   // Each copy is loaded as the crossing with the BC0 tag enters the step
   // that first uses it. The shift and enable copies serve the rounding add
-  // and the final shift, four and eight steps after the products.
+  // and the final shift, three and seven steps after the products.
   assign coef_load_s0 = tpg_met_et_valid && tpg_met_et.tag.bc0_tag;
   assign sum_cfg_load = step_q[STEP_SUM-1] && tag_s1_q.bc0_tag;
 
@@ -235,26 +229,19 @@ module gt_met
     end
   end
 
-  assign level3_x = LEVEL3_W'(signed'(level2_x_q[0])) + LEVEL3_W'(signed'(level2_x_q[1]));
-  assign level3_y = LEVEL3_W'(signed'(level2_y_q[0])) + LEVEL3_W'(signed'(level2_y_q[1]));
-
-  always_ff @(posedge clk) begin
-    if (level3_load) begin
-      level3_x_q <= level3_x;
-      level3_y_q <= level3_y;
-    end
-  end
-
-  // Crossing sums. The first group adds half a step, for rounding to nearest,
-  // in place of the sum so far.
+  // Crossing sums, the two halves of a group added in one three-input add.
+  // The first group adds half a step, for rounding to nearest, in place of
+  // the sum so far.
   assign round = (MET_FULL_W'(1) << shift_q) >> 1;
   assign sum_x_base = step_q[STEP_SUM] ? round : sum_x_q;
   assign sum_y_base = step_q[STEP_SUM] ? round : sum_y_q;
 
   always_ff @(posedge clk) begin
     if (sum_load) begin
-      sum_x_q <= sum_x_base + MET_FULL_W'(signed'(level3_x_q));
-      sum_y_q <= sum_y_base + MET_FULL_W'(signed'(level3_y_q));
+      sum_x_q <= sum_x_base + MET_FULL_W'(signed'(level2_x_q[0])) +
+          MET_FULL_W'(signed'(level2_x_q[1]));
+      sum_y_q <= sum_y_base + MET_FULL_W'(signed'(level2_y_q[0])) +
+          MET_FULL_W'(signed'(level2_y_q[1]));
     end
   end
 
