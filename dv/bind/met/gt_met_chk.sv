@@ -20,9 +20,9 @@ module gt_met_chk
 );
   // verilator lint_on UNUSEDSIGNAL
 
-  // Tower Et leaves gt_tpg at C + 16 and gt_ttx takes the newest sums at
-  // C + 27, so ten cycles is the most the sums may take.
-  localparam int unsigned Latency = 10;
+  // Tower Et is valid at C + 16 and gt_ttx snapshots the newest sums at the
+  // end of C + 26, so the sums must be valid by C + 25.
+  localparam int unsigned Latency = 9;
   localparam longint SumMax = (longint'(1) << (MET_SUM_W - 1)) - 1;
   localparam longint SumMin = -(longint'(1) << (MET_SUM_W - 1));
 

@@ -9,9 +9,9 @@ from unit_reset import start_in_reset
 TOWERS = 32
 ET_MAX = 0xFFFF
 SUM_MIN, SUM_MAX = -(1 << 23), (1 << 23) - 1
-# Tower Et leaves the primitive generator at C + 16 and the lane snapshot takes the
-# newest sums at C + 27, so the sums may come at most ten cycles after the energies.
-MAX_LATENCY = 10
+# Tower Et is valid at C + 16 and the lane snapshot takes the sums that were valid by
+# C + 25, so the sums may come at most nine cycles after the energies.
+MAX_LATENCY = 9
 RESET_CFG = dict(enable=0, min_et=0, shift=10, cx=[0] * TOWERS, cy=[0] * TOWERS)
 
 
