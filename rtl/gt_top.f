@@ -6,6 +6,7 @@
 -F tpg/tpg.f
 -F tet/tet.f
 -F clu/clu.f
+-F met/met.f
 -F srp/srp.f
 -F ttx/ttx.f
 -F l1b/l1b.f

@@ -119,6 +119,7 @@ module gt_top
   gt_tpg_cfg_t                                                   csr_tpg_cfg;
   gt_tet_cfg_t                                                   csr_tet_cfg;
   gt_clu_cfg_t                                                   csr_clu_cfg;
+  gt_met_cfg_t                                                   csr_met_cfg;
   gt_srp_cfg_t                                                   csr_srp_cfg;
   gt_readout_cfg_t                                               csr_readout_cfg;
   logic             [     NUM_LINKS-1:0][CHANNELS_PER_TOWER-1:0] csr_force_mask_q;
@@ -157,6 +158,8 @@ module gt_top
 
   gt_candidates_t                                                clu_cand;
   logic                                                          clu_cand_valid;
+  gt_met_t                                                       met_sums;
+  logic                                                          met_sums_valid;
   logic             [  NUM_TT_LANES-1:0][       LINK_WORD_W-1:0] ttx_lane_data;
   logic             [     NUM_LANES-1:0]                         ttx_lane_valid;
 
@@ -350,6 +353,17 @@ module gt_top
       .clu_cand_valid    (clu_cand_valid)
   );
 
+  // transverse-energy sums
+  gt_met u_met (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .csr_met_cfg     (csr_met_cfg),
+      .tpg_met_et      (tpg_et),
+      .tpg_met_et_valid(tpg_et_valid),
+      .met_sums        (met_sums),
+      .met_sums_valid  (met_sums_valid)
+  );
+
   // selective readout and halo ports
   always_comb begin
     halo_srp_in = '0;
@@ -440,6 +454,8 @@ module gt_top
       .tet_ttx_valid (tet_sums_valid),
       .clu_ttx_cand  (clu_cand),
       .clu_ttx_valid (clu_cand_valid),
+      .met_ttx_sums  (met_sums),
+      .met_ttx_valid (met_sums_valid),
       .ttx_lane_data (ttx_lane_data),
       .ttx_lane_valid(ttx_lane_valid)
   );
@@ -594,6 +610,7 @@ module gt_top
       .csr_tpg_cfg         (csr_tpg_cfg),
       .csr_tet_cfg         (csr_tet_cfg),
       .csr_clu_cfg         (csr_clu_cfg),
+      .csr_met_cfg         (csr_met_cfg),
       .csr_srp_cfg         (csr_srp_cfg),
       .csr_readout_cfg     (csr_readout_cfg),
       .csr_cal_cfg         (csr_cal_cfg),
