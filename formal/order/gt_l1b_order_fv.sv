@@ -25,6 +25,8 @@ module gt_l1b_order_fv
     input logic                              srflags_valid,
     input gt_candidates_t                    cand,
     input logic                              cand_valid,
+    input gt_met_t                           met,
+    input logic                              met_valid,
     // slot ring
     input logic                              slots_free,
     input logic             [    SLOT_W-1:0] slot,
@@ -100,6 +102,8 @@ module gt_l1b_order_fv
       .srp_l1b_valid           (srflags_valid),
       .clu_l1b_cand            (cand),
       .clu_l1b_valid           (cand_valid),
+      .met_l1b_sums            (met),
+      .met_l1b_valid           (met_valid),
       .lbuf_events_lookup      (lookup),
       .lbuf_events_lookup_valid(lookup_valid),
       .lbuf_events_lookup_new  (lookup_new)
