@@ -20,6 +20,9 @@ def beat_words(beat):
     return [(beat >> (32 * k)) & MASK32 for k in range(4)]
 
 
+MET = Layout(("enable", 1), ("error", 1), ("saturated_x", 1), ("saturated_y", 1), ("ex", 24),
+             ("ey", 24))
+
 DECISION = Layout(
     ("reject", 1), ("incomplete", 1), ("filter_enable", 1), ("above_min", 1),
     ("above_max", 1), ("in_window", 1), ("energy", 28), ("forced_count", 16),
@@ -28,7 +31,7 @@ DECISION = Layout(
 
 
 def random_record(rng):
-    # a bad candidate part comes from the latency buffer as count 0 and zero positions
+    # a bad candidate part comes from the latency buffer as count 0, zero positions and zero sums
     cand_bad = int(rng.random() < 0.2)
     count = 0 if cand_bad else rng.randint(0, CANDIDATES)
     cands = [rng.getrandbits(16) for _ in range(count)] + [0] * (CANDIDATES - count)
@@ -36,7 +39,7 @@ def random_record(rng):
         prim_single=rng.getrandbits(1), prim_bad=rng.getrandbits(1),
         flag_single=rng.getrandbits(1), flag_bad=rng.getrandbits(1),
         cand_single=int(not cand_bad and rng.random() < 0.2), cand_bad=cand_bad,
-        cand_count=count, cand=cands,
+        cand_count=count, cand=cands, met=0 if cand_bad else rng.getrandbits(MET.width),
         cet=[rng.getrandbits(8) for _ in range(TOWERS)],
         fine_grain=rng.getrandbits(32), tower_error=rng.getrandbits(32),
         in_window=rng.getrandbits(1), above_max=rng.getrandbits(1),
@@ -66,8 +69,18 @@ def random_block(rng, builder, length):
 
 
 def record_status(record):
+    enable = MET.unpack(record["met"])["enable"]
     return (record["prim_single"] | record["prim_bad"] << 1 | record["flag_single"] << 2
-            | record["flag_bad"] << 3 | record["cand_single"] << 10 | record["cand_bad"] << 11)
+            | record["flag_bad"] << 3 | record["cand_single"] << 10 | record["cand_bad"] << 11
+            | enable << 13)
+
+
+def sum_words(met):
+    """The sum words of EX and EY."""
+    sums = MET.unpack(met)
+    head = sums["enable"] << 31 | sums["error"] << 30
+    return [head | sums["saturated_x"] << 29 | sums["ex"],
+            head | sums["saturated_y"] << 29 | sums["ey"]]
 
 
 def decision_status(decision):
@@ -115,7 +128,7 @@ def flag_beats(record, decision, mark=None):
 
 def cand_beats(record):
     return [
-        words_to_beat([0xC0 << 24 | record["cand_count"], 0, 0, 0]),
+        words_to_beat([0xC0 << 24 | record["cand_count"], *sum_words(record["met"]), 0]),
         array_pack(record["cand"], 16),
     ]
 
