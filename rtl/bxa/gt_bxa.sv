@@ -11,6 +11,8 @@ module gt_bxa
     input  gt_timing_cfg_t                               csr_bxa_timing_cfg,
     input  gt_bxa_cfg_t                                  csr_bxa_cfg,
     input  logic                                         csr_bxa_hist_start,
+    // the cycle after an apply of the shadow copies
+    input  logic                                         csr_bxa_apply,
     input  gt_link_rec_t    [NUM_LINKS-1:0]              lrx_bxa_rec,
     input  logic            [NUM_LINKS-1:0]              lrx_bxa_rec_valid,
     // one-cycle pulse in the capture cycle
@@ -21,8 +23,10 @@ module gt_bxa
     // status and counters
     output logic            [NUM_LINKS-1:0]              bxa_csr_mismatch,
     output gt_hist_status_t                              bxa_csr_hist_status,
-    // auto-align result written to the staging delays
+    // auto-align result written to the staging delays, and applied with the
+    // write when the apply of its BC0 has already passed
     output logic                                         bxa_csr_delay_write,
+    output logic                                         bxa_csr_delay_apply,
     output logic            [NUM_LINKS-1:0][DELAY_W-1:0] bxa_csr_delay
 );
 
@@ -134,10 +138,12 @@ module gt_bxa
       .auto_align         (csr_bxa_cfg.hist_auto_align),
       .csr_delay          (csr_bxa_cfg.delay),
       .csr_bxa_hist_start (csr_bxa_hist_start),
-      .timing_bc0         (tcd_timing.bc0),
+      .capture            (capture),
+      .csr_bxa_apply      (csr_bxa_apply),
       .hist_busy          (hist_busy),
       .bxa_csr_hist_status(bxa_csr_hist_status),
       .bxa_csr_delay_write(bxa_csr_delay_write),
+      .bxa_csr_delay_apply(bxa_csr_delay_apply),
       .bxa_csr_delay      (bxa_csr_delay)
   );
 

@@ -13,10 +13,12 @@ module gt_bxa_gap
     input  logic                                            auto_align,
     input  logic            [   NUM_LINKS-1:0][DELAY_W-1:0] csr_delay,
     input  logic                                            csr_bxa_hist_start,
-    input  logic                                            timing_bc0,
+    input  logic                                            capture,
+    input  logic                                            csr_bxa_apply,
     input  logic                                            hist_busy,
     output gt_hist_status_t                                 bxa_csr_hist_status,
     output logic                                            bxa_csr_delay_write,
+    output logic                                            bxa_csr_delay_apply,
     output logic            [   NUM_LINKS-1:0][DELAY_W-1:0] bxa_csr_delay
 );
 
@@ -35,12 +37,15 @@ module gt_bxa_gap
   logic                                      done_q;
   logic                                      applied_q;
   logic                                      apply_pending_q;
+  logic                                      apply_seen_q;
+  logic                                      delay_apply_q;
   logic [   NUM_LINKS-1:0]                   no_gap_q;
   logic [   NUM_LINKS-1:0]                   out_of_range_q;
   logic [   NUM_LINKS-1:0][HIST_INDEX_W-1:0] result_phase_q;
   logic                                      delay_write_q;
   logic [   NUM_LINKS-1:0][     DELAY_W-1:0] delay_q;
 
+  logic                                      late;
   logic [   NUM_LINKS-1:0]                   near;
   logic [   NUM_LINKS-1:0]                   gap_end;
   logic [   NUM_LINKS-1:0][HIST_INDEX_W-1:0] shift;
@@ -97,13 +102,32 @@ module gt_bxa_gap
     end
   end
 
+  // Applies since the capture that ends the run. Its delays are staged eight
+  // cycles after that capture, so an apply in between has missed them and
+  // they are applied with the write instead. The strobe comes a cycle after
+  // the apply, so the one seen in the capture cycle is the apply just before
+  // a capture in phase 1, which the ports place after that capture.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_seen_q <= 1'b0;
+    end else if (capture) begin
+      apply_seen_q <= csr_bxa_apply;
+    end else if (csr_bxa_apply) begin
+      apply_seen_q <= 1'b1;
+    end
+  end
+
+  assign late = finish_q && auto_align && (apply_seen_q || csr_bxa_apply);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finish_q      <= 1'b0;
       delay_write_q <= 1'b0;
+      delay_apply_q <= 1'b0;
     end else begin
       finish_q      <= hist_gap_end && !hist_gap_start;
       delay_write_q <= finish_q && auto_align;
+      delay_apply_q <= late;
     end
   end
 
@@ -140,9 +164,13 @@ module gt_bxa_gap
       if (csr_bxa_hist_start) begin
         applied_q       <= 1'b0;
         apply_pending_q <= 1'b0;
-      end else if (delay_write_q) begin
+      end else if (late) begin
+        applied_q <= 1'b1;
+      end else if (delay_write_q && !delay_apply_q && csr_bxa_apply) begin
+        applied_q <= 1'b1;
+      end else if (delay_write_q && !delay_apply_q) begin
         apply_pending_q <= 1'b1;
-      end else if (apply_pending_q && timing_bc0) begin
+      end else if (apply_pending_q && csr_bxa_apply) begin
         applied_q       <= 1'b1;
         apply_pending_q <= 1'b0;
       end
@@ -160,6 +188,7 @@ module gt_bxa_gap
   end
 
   assign bxa_csr_delay_write = delay_write_q;
+  assign bxa_csr_delay_apply = delay_apply_q;
   assign bxa_csr_delay       = delay_q;
 
 endmodule

@@ -48,59 +48,59 @@ module gt_bxa_hist
   logic                                              active_q;
   logic         [   HistPassW-1:0]                   origin_q;
 
-  // capture pipeline, the window start reduced modulo the orbit length one
-  // quotient bit per stage
+  // capture pipeline
   logic                                              capture_s1_q;
   logic         [   NUM_LINKS-1:0]                   occupied_s1_q;
   logic                                              mask_enable_s1_q;
   logic         [     BUNCH_W-1:0]                   mask_start_s1_q;
   logic         [     BUNCH_W-1:0]                   mask_length_s1_q;
-  logic         [     QuotientW:0]                   reduce_valid_q;
-  tag_t         [     QuotientW:0]                   reduce_q;
-  logic                                              valid_s9_q;
-  logic         [HIST_INDEX_W-1:0]                   index_s9_q;
-  logic                                              inside_s9_q;
-  logic                                              before_s9_q;
-  logic                                              window_end_s9_q;
-  logic         [   HistPassW-1:0]                   orbit_s9_q;
-  logic         [   NUM_LINKS-1:0]                   occupied_s9_q;
-  logic                                              masked_s9_q;
-  logic                                              update_s10_q;
-  logic                                              first_s10_q;
-  logic                                              last_s10_q;
-  logic                                              end_s10_q;
-  logic         [HIST_INDEX_W-1:0]                   index_s10_q;
-  logic         [   NUM_LINKS-1:0]                   occupied_s10_q;
-  logic                                              update_s11_q;
-  logic                                              first_s11_q;
-  logic                                              last_s11_q;
-  logic                                              end_s11_q;
-  logic         [HIST_INDEX_W-1:0]                   index_s11_q;
-  logic         [   NUM_LINKS-1:0]                   occupied_s11_q;
-  logic                                              update_s12_q;
-  logic                                              end_s12_q;
-  gt_bxa_step_t                                      step_s12_q;
+  logic                                              valid_s2_q;
+  tag_t                                              tag_s2_q;
+  logic                                              valid_s3_q;
+  logic         [HIST_INDEX_W-1:0]                   index_s3_q;
+  logic                                              inside_s3_q;
+  logic                                              before_s3_q;
+  logic                                              window_end_s3_q;
+  logic         [   HistPassW-1:0]                   orbit_s3_q;
+  logic         [   NUM_LINKS-1:0]                   occupied_s3_q;
+  logic                                              masked_s3_q;
+  logic                                              update_s4_q;
+  logic                                              first_s4_q;
+  logic                                              last_s4_q;
+  logic                                              end_s4_q;
+  logic         [HIST_INDEX_W-1:0]                   index_s4_q;
+  logic         [   NUM_LINKS-1:0]                   occupied_s4_q;
+  logic                                              update_s5_q;
+  logic                                              first_s5_q;
+  logic                                              last_s5_q;
+  logic                                              end_s5_q;
+  logic         [HIST_INDEX_W-1:0]                   index_s5_q;
+  logic         [   NUM_LINKS-1:0]                   occupied_s5_q;
+  logic                                              update_s6_q;
+  logic                                              end_s6_q;
+  gt_bxa_step_t                                      step_s6_q;
 
   logic                                              run_start;
-  tag_t                                              tag_s8;
-  logic         [ ORBIT_LEN_W-1:0]                   window_s8;
+  logic         [     BUNCH_W-1:0]                   start_s1;
+  logic         [     BUNCH_W-1:0]                   mask_start_s1;
+  logic         [ ORBIT_LEN_W-1:0]                   window_s2;
   logic         [       BUNCH_W:0]                   index_diff;
   logic         [     BUNCH_W-1:0]                   index_wrapped;
-  logic         [     BUNCH_W-1:0]                   index_s8;
+  logic         [     BUNCH_W-1:0]                   index_s2;
   logic         [       BUNCH_W:0]                   mask_diff;
   logic         [     BUNCH_W-1:0]                   mask_wrapped;
-  logic         [     BUNCH_W-1:0]                   mask_index_s8;
-  logic         [   HistPassW-1:0]                   pass_s9;
+  logic         [     BUNCH_W-1:0]                   mask_index_s2;
+  logic         [   HistPassW-1:0]                   pass_s3;
   logic         [   HistPassW-1:0]                   run_orbits;
   logic                                              pass_early;
   logic                                              pass_within;
   logic                                              pass_first;
   logic                                              pass_last;
   logic                                              pass_window_end;
-  logic                                              end_s9;
+  logic                                              end_s3;
   logic         [   HistWordW-1:0]                   ram_rdata;
   logic                                              ram_read;
-  logic         [   NUM_LINKS-1:0][HIST_COUNT_W-1:0] counts_s11;
+  logic         [   NUM_LINKS-1:0][HIST_COUNT_W-1:0] counts_s5;
 
   // one step of restoring division, keeping the remainder
   function automatic logic [BUNCH_W-1:0] reduce_step(logic [BUNCH_W-1:0] remainder,
@@ -130,7 +130,7 @@ module gt_bxa_hist
       if (run_start) begin
         active_q <= 1'b1;
         origin_q <= timing_orbit;
-      end else if (end_s12_q) begin
+      end else if (end_s6_q) begin
         active_q <= 1'b0;
       end
     end
@@ -154,107 +154,102 @@ module gt_bxa_hist
     end
   end
 
+  // s2, the window and mask starts reduced modulo the orbit length
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduce_valid_q <= '0;
+      valid_s2_q <= 1'b0;
     end else begin
-      reduce_valid_q <= {
-        capture_s1_q && (active_q || run_start),
-        reduce_valid_q[QuotientW:1] & {QuotientW{!run_start}}
-      };
+      valid_s2_q <= capture_s1_q && (active_q || run_start);
+    end
+  end
+
+  always_comb begin
+    start_s1      = window_start;
+    mask_start_s1 = mask_start_s1_q;
+    for (int shift = QuotientW - 1; shift >= 0; shift--) begin
+      start_s1      = reduce_step(start_s1, orbit_len, shift);
+      mask_start_s1 = reduce_step(mask_start_s1, orbit_len, shift);
     end
   end
 
   always_ff @(posedge clk) begin
     if (capture_s1_q) begin
-      reduce_q[QuotientW].bunch    <= timing_bunch;
-      reduce_q[QuotientW].orbit    <= timing_orbit;
-      reduce_q[QuotientW].occupied <= occupied_s1_q;
-      reduce_q[QuotientW].start    <= window_start;
-      reduce_q[QuotientW].length   <= orbit_len;
-      reduce_q[QuotientW].mask_enable <= mask_enable_s1_q;
-      reduce_q[QuotientW].mask_start <= mask_start_s1_q;
-      reduce_q[QuotientW].mask_length <= mask_length_s1_q;
-    end
-    for (int stage = 0; stage < QuotientW; stage++) begin
-      if (reduce_valid_q[stage+1]) begin
-        reduce_q[stage] <= reduce_q[stage+1];
-        reduce_q[stage].start <= reduce_step(
-            reduce_q[stage+1].start, reduce_q[stage+1].length, stage
-        );
-        reduce_q[stage].mask_start <= reduce_step(
-            reduce_q[stage+1].mask_start, reduce_q[stage+1].length, stage
-        );
-      end
+      tag_s2_q.bunch       <= timing_bunch;
+      tag_s2_q.orbit       <= timing_orbit;
+      tag_s2_q.occupied    <= occupied_s1_q;
+      tag_s2_q.start       <= start_s1;
+      tag_s2_q.length      <= orbit_len;
+      tag_s2_q.mask_enable <= mask_enable_s1_q;
+      tag_s2_q.mask_start  <= mask_start_s1;
+      tag_s2_q.mask_length <= mask_length_s1_q;
     end
   end
 
-  // s8, window index
-  assign tag_s8        = reduce_q[0];
-  assign window_s8     = (tag_s8.length < WindowMax) ? tag_s8.length : WindowMax;
-  assign index_diff    = {1'b0, tag_s8.bunch} - {1'b0, tag_s8.start};
-  assign index_wrapped = BUNCH_W'(index_diff + tag_s8.length);
-  assign index_s8      = index_diff[BUNCH_W] ? index_wrapped : index_diff[BUNCH_W-1:0];
+  // window index
+  assign window_s2     = (tag_s2_q.length < WindowMax) ? tag_s2_q.length : WindowMax;
+  assign index_diff    = {1'b0, tag_s2_q.bunch} - {1'b0, tag_s2_q.start};
+  assign index_wrapped = BUNCH_W'(index_diff + tag_s2_q.length);
+  assign index_s2      = index_diff[BUNCH_W] ? index_wrapped : index_diff[BUNCH_W-1:0];
 
   // histogram mask position, the same arithmetic as the window index
-  assign mask_diff     = {1'b0, tag_s8.bunch} - {1'b0, tag_s8.mask_start};
-  assign mask_wrapped  = BUNCH_W'(mask_diff + tag_s8.length);
-  assign mask_index_s8 = mask_diff[BUNCH_W] ? mask_wrapped : mask_diff[BUNCH_W-1:0];
+  assign mask_diff     = {1'b0, tag_s2_q.bunch} - {1'b0, tag_s2_q.mask_start};
+  assign mask_wrapped  = BUNCH_W'(mask_diff + tag_s2_q.length);
+  assign mask_index_s2 = mask_diff[BUNCH_W] ? mask_wrapped : mask_diff[BUNCH_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s9_q <= 1'b0;
+      valid_s3_q <= 1'b0;
     end else begin
-      valid_s9_q <= reduce_valid_q[0] && !run_start;
+      valid_s3_q <= valid_s2_q && !run_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (reduce_valid_q[0]) begin
-      index_s9_q      <= index_s8[HIST_INDEX_W-1:0];
-      inside_s9_q     <= ORBIT_LEN_W'(index_s8) < window_s8;
-      before_s9_q     <= index_diff[BUNCH_W];
-      window_end_s9_q <= ORBIT_LEN_W'(index_s8) == window_s8 - 1'b1;
-      orbit_s9_q      <= tag_s8.orbit;
-      occupied_s9_q   <= tag_s8.occupied;
-      masked_s9_q     <= tag_s8.mask_enable && mask_index_s8 < tag_s8.mask_length;
+    if (valid_s2_q) begin
+      index_s3_q      <= index_s2[HIST_INDEX_W-1:0];
+      inside_s3_q     <= ORBIT_LEN_W'(index_s2) < window_s2;
+      before_s3_q     <= index_diff[BUNCH_W];
+      window_end_s3_q <= ORBIT_LEN_W'(index_s2) == window_s2 - 1'b1;
+      orbit_s3_q      <= tag_s2_q.orbit;
+      occupied_s3_q   <= tag_s2_q.occupied;
+      masked_s3_q     <= tag_s2_q.mask_enable && mask_index_s2 < tag_s2_q.mask_length;
     end
   end
 
-  // s9, pass of the run. A pass begins at window index 0 in the orbit that
+  // s3, pass of the run. A pass begins at window index 0 in the orbit that
   // gives its number, so a bunch count below the window start still belongs
   // to the pass of the previous orbit.
-  assign pass_s9 = orbit_s9_q - origin_q - HistPassW'(before_s9_q);
+  assign pass_s3 = orbit_s3_q - origin_q - HistPassW'(before_s3_q);
   assign run_orbits = (orbits == '0) ? HistPassW'(1) : HistPassW'(orbits);
-  assign pass_early = pass_s9 == '1;
-  assign pass_within = pass_s9 < run_orbits;
-  assign pass_first = pass_s9 == '0;
-  assign pass_last = pass_s9 == run_orbits - 1'b1;
-  assign pass_window_end = !inside_s9_q || window_end_s9_q;
-  assign end_s9 = valid_s9_q && active_q
+  assign pass_early = pass_s3 == '1;
+  assign pass_within = pass_s3 < run_orbits;
+  assign pass_first = pass_s3 == '0;
+  assign pass_last = pass_s3 == run_orbits - 1'b1;
+  assign pass_window_end = !inside_s3_q || window_end_s3_q;
+  assign end_s3 = valid_s3_q && active_q
       && ((pass_last && pass_window_end) || (!pass_within && !pass_early));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_s10_q <= 1'b0;
-      end_s10_q    <= 1'b0;
+      update_s4_q <= 1'b0;
+      end_s4_q    <= 1'b0;
     end else begin
-      update_s10_q <= valid_s9_q && pass_within && inside_s9_q && !run_start;
-      end_s10_q    <= end_s9 && !run_start;
+      update_s4_q <= valid_s3_q && pass_within && inside_s3_q && !run_start;
+      end_s4_q    <= end_s3 && !run_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s9_q) begin
-      first_s10_q    <= pass_first;
-      last_s10_q     <= pass_last;
-      index_s10_q    <= index_s9_q;
-      occupied_s10_q <= masked_s9_q ? '0 : occupied_s9_q;
+    if (valid_s3_q) begin
+      first_s4_q    <= pass_first;
+      last_s4_q     <= pass_last;
+      index_s4_q    <= index_s3_q;
+      occupied_s4_q <= masked_s3_q ? '0 : occupied_s3_q;
     end
   end
 
-  // s10 reads, s12 writes, the next capture reads eight cycles later
-  assign ram_read = update_s10_q && !first_s10_q;
+  // s4 reads, s6 writes, the next capture reads eight cycles later
+  assign ram_read = update_s4_q && !first_s4_q;
 
   gt_ram_sp #(
       .WIDTH      (HistWordW),
@@ -263,41 +258,41 @@ module gt_bxa_hist
       .MACRO_WIDTH(HistWordW)
   ) u_ram (
       .clk  (clk),
-      .ce   (ram_read || update_s12_q),
-      .we   (update_s12_q),
-      .addr (update_s12_q ? step_s12_q.index : index_s10_q),
-      .wdata(step_s12_q.counts),
+      .ce   (ram_read || update_s6_q),
+      .we   (update_s6_q),
+      .addr (update_s6_q ? step_s6_q.index : index_s4_q),
+      .wdata(step_s6_q.counts),
       .rdata(ram_rdata)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_s11_q <= 1'b0;
-      end_s11_q    <= 1'b0;
+      update_s5_q <= 1'b0;
+      end_s5_q    <= 1'b0;
     end else begin
-      update_s11_q <= update_s10_q && !run_start;
-      end_s11_q    <= end_s10_q && !run_start;
+      update_s5_q <= update_s4_q && !run_start;
+      end_s5_q    <= end_s4_q && !run_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (update_s10_q) begin
-      first_s11_q    <= first_s10_q;
-      last_s11_q     <= last_s10_q;
-      index_s11_q    <= index_s10_q;
-      occupied_s11_q <= occupied_s10_q;
+    if (update_s4_q) begin
+      first_s5_q    <= first_s4_q;
+      last_s5_q     <= last_s4_q;
+      index_s5_q    <= index_s4_q;
+      occupied_s5_q <= occupied_s4_q;
     end
   end
 
-  // s11, count update, the first pass without the read
+  // s5, count update, the first pass without the read
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      if (first_s11_q) begin
-        counts_s11[link] = HIST_COUNT_W'(occupied_s11_q[link]);
+      if (first_s5_q) begin
+        counts_s5[link] = HIST_COUNT_W'(occupied_s5_q[link]);
       end else begin
-        counts_s11[link] = ram_rdata[link*HIST_COUNT_W+:HIST_COUNT_W];
-        if (occupied_s11_q[link] && (counts_s11[link] != CountMax)) begin
-          counts_s11[link] = counts_s11[link] + 1'b1;
+        counts_s5[link] = ram_rdata[link*HIST_COUNT_W+:HIST_COUNT_W];
+        if (occupied_s5_q[link] && (counts_s5[link] != CountMax)) begin
+          counts_s5[link] = counts_s5[link] + 1'b1;
         end
       end
     end
@@ -305,26 +300,26 @@ module gt_bxa_hist
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_s12_q <= 1'b0;
-      end_s12_q    <= 1'b0;
+      update_s6_q <= 1'b0;
+      end_s6_q    <= 1'b0;
     end else begin
-      update_s12_q <= update_s11_q && !run_start;
-      end_s12_q    <= end_s11_q && !run_start;
+      update_s6_q <= update_s5_q && !run_start;
+      end_s6_q    <= end_s5_q && !run_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (update_s11_q) begin
-      step_s12_q.last_pass <= last_s11_q;
-      step_s12_q.index     <= index_s11_q;
-      step_s12_q.counts    <= counts_s11;
+    if (update_s5_q) begin
+      step_s6_q.last_pass <= last_s5_q;
+      step_s6_q.index     <= index_s5_q;
+      step_s6_q.counts    <= counts_s5;
     end
   end
 
   assign hist_gap_start = run_start;
-  assign hist_gap_step  = step_s12_q;
-  assign hist_gap_valid = update_s12_q;
-  assign hist_gap_end   = end_s12_q;
+  assign hist_gap_step  = step_s6_q;
+  assign hist_gap_valid = update_s6_q;
+  assign hist_gap_end   = end_s6_q;
   assign hist_busy      = pending_q || active_q;
 
 endmodule

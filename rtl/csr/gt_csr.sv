@@ -26,6 +26,7 @@ module gt_csr
     output gt_lrx_cfg_t                                        csr_lrx_cfg,
     output gt_bxa_cfg_t                                        csr_bxa_cfg,
     output logic                                               csr_bxa_hist_start,
+    output logic                                               csr_bxa_apply,
     output gt_tpg_cfg_t                                        csr_tpg_cfg,
     output gt_tet_cfg_t                                        csr_tet_cfg,
     output gt_clu_cfg_t                                        csr_clu_cfg,
@@ -46,6 +47,7 @@ module gt_csr
     input  logic             [     NUM_LINKS-1:0]              bxa_csr_mismatch,
     input  gt_hist_status_t                                    bxa_csr_hist_status,
     input  logic                                               bxa_csr_delay_write,
+    input  logic                                               bxa_csr_delay_apply,
     input  logic             [     NUM_LINKS-1:0][DELAY_W-1:0] bxa_csr_delay,
     input  logic             [NUM_HALO_PORTS-1:0]              srp_csr_halo_missing,
     input  gt_l1b_events_t                                     l1b_csr_events,
@@ -100,6 +102,8 @@ module gt_csr
   logic          [  SHADOW_INDEX_W-1:0]             scrub_shadow_repair_index;
   logic                                             spy_status_done;
   logic                                             tcd_shadow_apply;
+  logic                                             shadow_apply_q;
+  logic                                             bxa_shadow_delay_apply;
   logic          [LINK_DELAY_COUNT-1:0][DATA_W-1:0] bxa_shadow_delay;
   logic          [       NUM_LINKS-1:0]             lrx_bad_frame;
   logic          [       NUM_LINKS-1:0]             lrx_lock_lost;
@@ -207,6 +211,21 @@ module gt_csr
   assign tcd_shadow_apply = tcd_csr_apply;
   assign bxa_shadow_delay = bxa_csr_delay;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_apply_q <= 1'b0;
+    end else begin
+      shadow_apply_q <= tcd_shadow_apply;
+    end
+  end
+
+  assign csr_bxa_apply = shadow_apply_q;
+
+  // An auto-align result staged in the apply cycle or the one after it comes
+  // from a run that ended before the apply, so it is applied with the write.
+  // The alignment unit flags the earlier cases.
+  assign bxa_shadow_delay_apply = bxa_csr_delay_apply || tcd_shadow_apply || shadow_apply_q;
+
   gt_csr_shadow u_shadow (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -214,6 +233,7 @@ module gt_csr
       .shadow_apb_read          (shadow_apb_read),
       .apb_shadow_write         (apb_regs_write),
       .bxa_shadow_delay_write   (bxa_csr_delay_write),
+      .bxa_shadow_delay_apply   (bxa_shadow_delay_apply),
       .bxa_shadow_delay         (bxa_shadow_delay),
       .tcd_shadow_apply         (tcd_shadow_apply),
       .ctrl_shadow_inject       (ctrl_shadow_inject),

@@ -10,6 +10,8 @@ module gt_csr_shadow
     input  gt_csr_write_t                                    apb_shadow_write,
     // auto-align result for the staging delays
     input  logic                                             bxa_shadow_delay_write,
+    // the auto-align result belongs to an apply that has passed
+    input  logic                                             bxa_shadow_delay_apply,
     input  logic          [LINK_DELAY_COUNT-1:0][DATA_W-1:0] bxa_shadow_delay,
     // apply at BC0
     input  logic                                             tcd_shadow_apply,
@@ -64,6 +66,7 @@ module gt_csr_shadow
 
     logic              write_hit;
     logic              delay_hit;
+    logic              delay_load;
     logic [DATA_W-1:0] delay_word;
     logic              repair_hit;
     logic [DATA_W-1:0] staging_d;
@@ -83,6 +86,8 @@ module gt_csr_shadow
       assign delay_hit  = 1'b0;
       assign delay_word = '0;
     end
+
+    assign delay_load = delay_hit && bxa_shadow_delay_apply;
 
     always_comb begin
       staging_d = staging_q[word];
@@ -107,19 +112,26 @@ module gt_csr_shadow
       if (!rst_n) begin
         applied_q[word] <= Reset;
         applied_parity_q[word] <= ^Reset;
+      end else if (delay_load) begin
+        applied_q[word] <= delay_word;
+        applied_parity_q[word] <= ^delay_word;
       end else if (tcd_shadow_apply) begin
         applied_q[word] <= staging_q[word];
         applied_parity_q[word] <= ^staging_q[word];
       end
     end
 
-    // active copy, loaded at BC0 or repaired, then flipped by an injection
+    // active copy, loaded at BC0, with a late auto-align result or repaired,
+    // then flipped by an injection
     assign repair_hit = scrub_shadow_repair && scrub_shadow_repair_index == SHADOW_INDEX_W'(word);
 
     always_comb begin
       active_d = shadow_active[word];
       parity_d = shadow_active_parity[word];
-      if (tcd_shadow_apply) begin
+      if (delay_load) begin
+        active_d = delay_word;
+        parity_d = ^delay_word;
+      end else if (tcd_shadow_apply) begin
         active_d = staging_q[word];
         parity_d = ^staging_q[word];
       end else if (repair_hit) begin
@@ -131,7 +143,7 @@ module gt_csr_shadow
       end
     end
 
-    assign active_load = tcd_shadow_apply || repair_hit || inject_hit_q[word];
+    assign active_load = tcd_shadow_apply || delay_load || repair_hit || inject_hit_q[word];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -149,7 +161,9 @@ module gt_csr_shadow
     assign active_bad = ^{shadow_active[word], shadow_active_parity[word]};
 
     always_comb begin
-      if (tcd_shadow_apply) begin
+      if (delay_load) begin
+        config_d = delay_word;
+      end else if (tcd_shadow_apply) begin
         config_d = staging_q[word];
       end else if (active_bad) begin
         config_d = applied_q[word];

@@ -139,6 +139,8 @@ module gt_top
   logic             [     NUM_LINKS-1:0]                         bxa_csr_mismatch;
   gt_hist_status_t                                               bxa_csr_hist_status;
   logic                                                          bxa_csr_delay_write;
+  logic                                                          bxa_csr_delay_apply;
+  logic                                                          csr_bxa_apply;
   logic             [     NUM_LINKS-1:0][           DELAY_W-1:0] bxa_csr_delay;
 
   gt_tower_et_t                                                  tpg_et;
@@ -302,6 +304,7 @@ module gt_top
       .csr_bxa_timing_cfg (csr_timing_cfg_q),
       .csr_bxa_cfg        (csr_bxa_capture_cfg),
       .csr_bxa_hist_start (csr_bxa_hist_start),
+      .csr_bxa_apply      (csr_bxa_apply),
       .lrx_bxa_rec        (lrx_bxa_rec),
       .lrx_bxa_rec_valid  (lrx_bxa_rec_valid),
       .bxa_capture        (bxa_capture),
@@ -310,6 +313,7 @@ module gt_top
       .bxa_csr_mismatch   (bxa_csr_mismatch),
       .bxa_csr_hist_status(bxa_csr_hist_status),
       .bxa_csr_delay_write(bxa_csr_delay_write),
+      .bxa_csr_delay_apply(bxa_csr_delay_apply),
       .bxa_csr_delay      (bxa_csr_delay)
   );
 
@@ -591,6 +595,7 @@ module gt_top
       .csr_lrx_cfg         (csr_lrx_cfg),
       .csr_bxa_cfg         (csr_bxa_cfg),
       .csr_bxa_hist_start  (csr_bxa_hist_start),
+      .csr_bxa_apply       (csr_bxa_apply),
       .csr_tpg_cfg         (csr_tpg_cfg),
       .csr_tet_cfg         (csr_tet_cfg),
       .csr_clu_cfg         (csr_clu_cfg),
@@ -610,6 +615,7 @@ module gt_top
       .bxa_csr_mismatch    (bxa_csr_mismatch),
       .bxa_csr_hist_status (bxa_csr_hist_status),
       .bxa_csr_delay_write (bxa_csr_delay_write),
+      .bxa_csr_delay_apply (bxa_csr_delay_apply),
       .bxa_csr_delay       (bxa_csr_delay),
       .srp_csr_halo_missing(srp_csr_halo_missing),
       .l1b_csr_events      (l1b_csr_events),

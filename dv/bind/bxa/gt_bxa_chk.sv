@@ -13,8 +13,12 @@ module gt_bxa_chk
     input logic         [NUM_LINKS-1:0] bxa_csr_mismatch,
     input logic                         hist_busy,
     input logic                         hist_done,
-    input logic                         bxa_csr_delay_write
+    input logic                         bxa_csr_delay_write,
+    input logic                         bxa_csr_delay_apply
 );
+
+  // cycles from the capture that ends a run to its delay write
+  localparam int unsigned ResultLatency = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -55,6 +59,16 @@ module gt_bxa_chk
   assert property (bxa_csr_delay_write |-> hist_done ##1 !bxa_csr_delay_write)
   else $error("delay write outside the end of a run");
 
+  // The shadow registers rely on this latency to apply a result that follows
+  // the apply of its BC0 within two cycles.
+  delay_write_latency_a :
+  assert property (bxa_csr_delay_write |-> $past(bxa_capture, ResultLatency))
+  else $error("delay write not %0d cycles after the capture that ends the run", ResultLatency);
+
+  delay_apply_a :
+  assert property (bxa_csr_delay_apply |-> bxa_csr_delay_write)
+  else $error("late apply of the delays without their write");
+
 endmodule
 
 bind gt_bxa gt_bxa_chk u_gt_bxa_chk (
@@ -70,5 +84,6 @@ bind gt_bxa gt_bxa_chk u_gt_bxa_chk (
     .bxa_csr_mismatch   (bxa_csr_mismatch),
     .hist_busy          (bxa_csr_hist_status.busy),
     .hist_done          (bxa_csr_hist_status.done),
-    .bxa_csr_delay_write(bxa_csr_delay_write)
+    .bxa_csr_delay_write(bxa_csr_delay_write),
+    .bxa_csr_delay_apply(bxa_csr_delay_apply)
 );

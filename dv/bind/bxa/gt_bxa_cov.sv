@@ -2,10 +2,10 @@ module gt_bxa_cov (
     input logic clk,
     input logic rst_n,
     input logic active_q,
-    input logic valid_s9_q,
-    input logic inside_s9_q,
-    input logic before_s9_q,
-    input logic masked_s9_q,
+    input logic valid_s3_q,
+    input logic inside_s3_q,
+    input logic before_s3_q,
+    input logic masked_s3_q,
     input logic hist_gap_end
 );
 
@@ -15,11 +15,11 @@ module gt_bxa_cov (
 
   // histogram window
   c_hist_window_before_bc0 :
-  cover property (active_q && valid_s9_q && inside_s9_q && !before_s9_q);
+  cover property (active_q && valid_s3_q && inside_s3_q && !before_s3_q);
   c_hist_window_across_bc0 :
-  cover property (active_q && valid_s9_q && inside_s9_q && before_s9_q);
+  cover property (active_q && valid_s3_q && inside_s3_q && before_s3_q);
   c_hist_mask_inside_window :
-  cover property (active_q && valid_s9_q && inside_s9_q && masked_s9_q);
+  cover property (active_q && valid_s3_q && inside_s3_q && masked_s3_q);
   c_hist_run_end :
   cover property (hist_gap_end);
 
@@ -29,9 +29,9 @@ bind gt_bxa_hist gt_bxa_cov u_gt_bxa_cov (
     .clk         (clk),
     .rst_n       (rst_n),
     .active_q    (active_q),
-    .valid_s9_q  (valid_s9_q),
-    .inside_s9_q (inside_s9_q),
-    .before_s9_q (before_s9_q),
-    .masked_s9_q (masked_s9_q),
+    .valid_s3_q  (valid_s3_q),
+    .inside_s3_q (inside_s3_q),
+    .before_s3_q (before_s3_q),
+    .masked_s3_q (masked_s3_q),
     .hist_gap_end(hist_gap_end)
 );

@@ -8,8 +8,8 @@ module gt_bxa_hist_chk
     input logic                   ram_write,
     input logic                   capture,
     input logic                   active_q,
-    input logic                   valid_s9_q,
-    input logic [  HistPassW-1:0] pass_s9,
+    input logic                   valid_s3_q,
+    input logic [  HistPassW-1:0] pass_s3,
     input logic [  HistPassW-1:0] run_orbits,
     input logic                   capture_s1_q,
     input logic [    BUNCH_W-1:0] timing_bunch,
@@ -17,9 +17,9 @@ module gt_bxa_hist_chk
     input logic                   mask_enable,
     input logic [    BUNCH_W-1:0] mask_start,
     input logic [    BUNCH_W-1:0] mask_length,
-    input logic                   masked_s9_q,
-    input logic                   update_s10_q,
-    input logic [  NUM_LINKS-1:0] occupied_s10_q
+    input logic                   masked_s3_q,
+    input logic                   update_s4_q,
+    input logic [  NUM_LINKS-1:0] occupied_s4_q
 );
 
   default clocking cb @(posedge clk);
@@ -32,12 +32,12 @@ module gt_bxa_hist_chk
   else $error("histogram ram read and written in one cycle");
 
   // capture history, bit k set when a capture came k + 1 cycles ago
-  logic [11:0] capture_history_q;
+  logic [5:0] capture_history_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_history_q <= '0;
     end else begin
-      capture_history_q <= {capture_history_q[10:0], capture};
+      capture_history_q <= {capture_history_q[4:0], capture};
     end
   end
 
@@ -45,27 +45,27 @@ module gt_bxa_hist_chk
   // within -1 to the run length because the run ends at its first capture
   // past the last pass.
   pass_range_a :
-  assert property (active_q && valid_s9_q |-> pass_s9 == '1 || pass_s9 <= run_orbits)
+  assert property (active_q && valid_s3_q |-> pass_s3 == '1 || pass_s3 <= run_orbits)
   else $error("histogram pass number out of range");
 
   ram_read_slot_a :
-  assert property (ram_read |-> capture_history_q[9])
+  assert property (ram_read |-> capture_history_q[3])
   else $error("histogram read away from its slot");
 
   ram_write_slot_a :
-  assert property (ram_write |-> capture_history_q[11])
+  assert property (ram_write |-> capture_history_q[5])
   else $error("histogram write away from its slot");
 
   // The histogram mask is recomputed here with a modulo from the settings of the capture
   // cycle. Captures are at least 8 cycles apart, so one register holds the capture that
-  // reaches s9 eight cycles after its tag. A bunch count at or above a just lowered orbit
+  // reaches s3 two cycles after its tag. A bunch count at or above a just lowered orbit
   // length is left out, as the window index leaves it unreduced too.
   logic               mask_enable_q;
   logic [BUNCH_W-1:0] mask_start_q;
   logic [BUNCH_W-1:0] mask_length_q;
   logic               mask_expected_q;
   logic               mask_checked_q;
-  logic               masked_s10_q;
+  logic               masked_s4_q;
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -79,38 +79,38 @@ module gt_bxa_hist_chk
           && ((32'(timing_bunch) + 32'(orbit_len) - 32'(mask_start_q) % 32'(orbit_len))
               % 32'(orbit_len)) < 32'(mask_length_q);
     end
-    if (valid_s9_q) begin
-      masked_s10_q <= masked_s9_q;
+    if (valid_s3_q) begin
+      masked_s4_q <= masked_s3_q;
     end
   end
 
   mask_position_a :
-  assert property (valid_s9_q && mask_checked_q |-> masked_s9_q == mask_expected_q)
+  assert property (valid_s3_q && mask_checked_q |-> masked_s3_q == mask_expected_q)
   else $error("histogram mask differs from (bunch - START) mod N < LENGTH");
 
   masked_not_occupied_a :
-  assert property (update_s10_q && masked_s10_q |-> occupied_s10_q == '0)
+  assert property (update_s4_q && masked_s4_q |-> occupied_s4_q == '0)
   else $error("masked capture counted as occupied");
 
 endmodule
 
 bind gt_bxa_hist gt_bxa_hist_chk u_gt_bxa_hist_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ram_read      (ram_read),
-    .ram_write     (update_s12_q),
-    .capture       (capture),
-    .active_q      (active_q),
-    .valid_s9_q    (valid_s9_q),
-    .pass_s9       (pass_s9),
-    .run_orbits    (run_orbits),
-    .capture_s1_q  (capture_s1_q),
-    .timing_bunch  (timing_bunch),
-    .orbit_len     (orbit_len),
-    .mask_enable   (mask_enable),
-    .mask_start    (mask_start),
-    .mask_length   (mask_length),
-    .masked_s9_q   (masked_s9_q),
-    .update_s10_q  (update_s10_q),
-    .occupied_s10_q(occupied_s10_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ram_read     (ram_read),
+    .ram_write    (update_s6_q),
+    .capture      (capture),
+    .active_q     (active_q),
+    .valid_s3_q   (valid_s3_q),
+    .pass_s3      (pass_s3),
+    .run_orbits   (run_orbits),
+    .capture_s1_q (capture_s1_q),
+    .timing_bunch (timing_bunch),
+    .orbit_len    (orbit_len),
+    .mask_enable  (mask_enable),
+    .mask_start   (mask_start),
+    .mask_length  (mask_length),
+    .masked_s3_q  (masked_s3_q),
+    .update_s4_q  (update_s4_q),
+    .occupied_s4_q(occupied_s4_q)
 );

@@ -14,6 +14,8 @@ module gt_csr_chk
     input logic                                     irq_o,
     input logic                                     write_valid,
     input logic                                     apply,
+    input logic                                     delay_apply,
+    input logic [ LINK_DELAY_COUNT-1:0][DATA_W-1:0] delay,
     input logic [     SHADOW_WORDS-1:0]             inject_hit,
     input logic [     SHADOW_WORDS-1:0][DATA_W-1:0] staging,
     input logic [     SHADOW_WORDS-1:0][DATA_W-1:0] applied,
@@ -95,17 +97,8 @@ module gt_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> pready && pwrite && !pslverr)
   else $error("register write outside a completing write transfer");
 
-  // shadow copies
-  apply_loads_active_a :
-  assert property (@(posedge clk) disable iff (!rst_n) apply && !(|inject_hit) |=> active == $past(
-      staging
-  ) && applied == $past(
-      staging
-  ))
-  else $error("active copies differ from staging after the apply");
-
   always_ff @(posedge clk) begin
-    repair_check_q    <= repair && !apply && !inject_hit[repair_index];
+    repair_check_q    <= repair && !apply && !delay_apply && !inject_hit[repair_index];
     repair_index_q    <= repair_index;
     repair_expected_q <= applied[repair_index];
   end
@@ -115,9 +108,39 @@ module gt_csr_chk
       repair_check_q |-> active[repair_index_q] == repair_expected_q)
   else $error("repair did not reload the last applied copy");
 
-  // words for the logic never carry an upset active copy
   for (genvar word = 0; word < SHADOW_WORDS; word++) begin : g_word
+    localparam bit IsDelay = word >= LINK_DELAY_SHADOW
+        && word < LINK_DELAY_SHADOW + LINK_DELAY_COUNT * LINK_DELAY_SHADOW_STEP;
+
     logic active_bad;
+    logic late_delay;
+
+    // shadow copies, the delays of a late auto-align result taken from the result
+    assign late_delay = IsDelay && delay_apply;
+
+    apply_loads_active_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply && !late_delay && !inject_hit[word]
+        |=> active[word] == $past(
+        staging[word]
+    ) && applied[word] == $past(
+        staging[word]
+    ))
+    else $error("word %0d: active copy differs from staging after the apply", word);
+
+    if (IsDelay) begin : g_delay
+      localparam int unsigned DelayIndex = (word - LINK_DELAY_SHADOW) / LINK_DELAY_SHADOW_STEP;
+
+      late_delay_loads_active_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          delay_apply && !inject_hit[word]
+          |=> active[word] == $past(
+          delay[DelayIndex] & SHADOW_MASK[word]
+      ) && applied[word] == active[word])
+      else $error("word %0d: late auto-align delays not applied", word);
+    end
+
+    // words for the logic never carry an upset active copy
     assign active_bad = ^{active[word], active_parity[word]};
 
     config_while_bad_a :
@@ -158,6 +181,8 @@ bind gt_csr gt_csr_chk u_gt_csr_chk (
     .irq_o        (irq_o),
     .write_valid  (apb_regs_write.valid),
     .apply        (tcd_shadow_apply),
+    .delay_apply  (bxa_csr_delay_write && bxa_shadow_delay_apply),
+    .delay        (bxa_shadow_delay),
     .inject_hit   (u_shadow.inject_hit_q),
     .staging      (u_shadow.staging_q),
     .applied      (u_shadow.applied_q),

@@ -100,7 +100,8 @@ class Bench:
         dut = self.dut
         out = dict(valid=int(dut.aligned_valid.value), mismatch=int(dut.mismatch.value),
                    busy=int(dut.hist_busy.value), done=int(dut.hist_done.value),
-                   applied=int(dut.hist_applied.value), delay_write=int(dut.delay_write.value))
+                   applied=int(dut.hist_applied.value), delay_write=int(dut.delay_write.value),
+                   delay_apply=int(dut.delay_apply.value))
         if out["valid"]:
             out.update(tag=int(dut.aligned_bc0_tag.value), bunch=int(dut.aligned_bunch.value),
                        xing=int(dut.aligned_xing.value), flag=int(dut.aligned_flag.value),

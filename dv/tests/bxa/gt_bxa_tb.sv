@@ -39,6 +39,7 @@ module gt_bxa_tb
     output logic [                        NUM_LINKS-1:0] hist_out_of_range,
     output logic [           NUM_LINKS*HIST_INDEX_W-1:0] hist_phase,
     output logic                                         delay_write,
+    output logic                                         delay_apply,
     output logic [                NUM_LINKS*DELAY_W-1:0] delay
 );
 
@@ -108,6 +109,7 @@ module gt_bxa_tb
       .csr_bxa_timing_cfg (timing_cfg),
       .csr_bxa_cfg        (bxa_cfg),
       .csr_bxa_hist_start (hist_start),
+      .csr_bxa_apply      (timing.bc0),
       .lrx_bxa_rec        (records),
       .lrx_bxa_rec_valid  (rec_valid),
       .bxa_capture        (capture),
@@ -116,6 +118,7 @@ module gt_bxa_tb
       .bxa_csr_mismatch   (mismatch),
       .bxa_csr_hist_status(hist_status),
       .bxa_csr_delay_write(delay_write),
+      .bxa_csr_delay_apply(delay_apply),
       .bxa_csr_delay      (delay_packed)
   );
 

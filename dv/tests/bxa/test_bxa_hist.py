@@ -29,9 +29,11 @@ def histogram_model(bench, command_cycle):
     counts = {}
     run = [0] * LINKS
     found = [None] * LINKS
+    end = None
     for entry in bench.expected_captures():
         if entry["n"] < start["n"]:
             continue
+        end = entry["n"]
         index = (entry["bunch"] - window_start) % length
         run_pass = entry["orbit"] - start["orbit"] - (entry["bunch"] < window_start)
         if run_pass >= orbits or (run_pass == orbits - 1 and index >= width):
@@ -55,7 +57,7 @@ def histogram_model(bench, command_cycle):
                     run[link] = 0
             if index == width - 1:
                 break
-    return start, found
+    return start, found, end
 
 
 async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_length, late,
@@ -108,7 +110,7 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
         n += 1
         assert n < length * 8 * (orbits + 6), "histogram run did not finish"
 
-    start, found = histogram_model(bench, command)
+    start, found, end = histogram_model(bench, command)
     done_at = next(e["n"] for e in bench.log if e["n"] > command and e["out"]["done"])
     final = bench.log[-1]["out"]
     dut = bench.dut
@@ -132,8 +134,17 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
     if auto_align:
         assert write["n"] == done_at, "delay write and done in different cycles"
         assert write["out"]["delay"] == expected_delays, f"{write['out']['delay']} != {expected_delays}"
-        bc0 = next(e for e in bench.log if e["n"] >= write["n"] and e["strobe"] and e["cmd"] & BC0)
-        assert applied_seen == bc0["n"] + 2, "applied not at the next BC0"
+        # The run ends at a capture, and the next apply is the first in or after the cycle before
+        # it, because the fast command reaches the timing unit a cycle ahead of the capture. An
+        # apply more than a cycle before the write takes the delays as they are written, and
+        # sets APPLIED with DONE.
+        bc0 = next(e for e in bench.log if e["n"] >= end - 1 and e["strobe"] and e["cmd"] & BC0)
+        late = bc0["n"] <= write["n"] - 2
+        bench.late_apply = late
+        assert write["out"]["delay_apply"] == int(late), "late apply flag"
+        assert applied_seen == (done_at if late else bc0["n"] + 2), (
+            f"applied in cycle {applied_seen}, run ended in cycle {end}, delays written in cycle "
+            f"{write['n']}, BC0 in cycle {bc0['n']}")
     return found, expected_delays, expected_range
 
 
@@ -216,3 +227,31 @@ async def mask_hides_test_pulses(dut):
     found, _, _ = await histogram_run(bench, 100, 80, 2, 85, 15, late, auto_align=0,
                                       mask=(1, 195, 10))
     assert found == [25] * LINKS, "mask across BC0"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def window_end_positions(dut):
+    """Windows ending at the last bunch of the orbit, at the bunch before it, at bunch 0 and
+    across BC0, at capture phases 0, 1, 2 and 7: the delays apply at the BC0 that follows the
+    end of the run."""
+    skews = [link % 4 for link in range(LINKS)]
+    seed = 20
+    first = True
+    late = set()
+    for window_start, label in ((0, "ending at the last bunch"), (63, "ending at the bunch before"),
+                                (1, "ending at bunch 0"), (40, "across BC0")):
+        for phase in (0, 1, 2, 7):
+            bench = Bench(dut, seed)
+            seed += 1
+            bench.cfg["capture_phase"] = phase
+            await bench.reset(start_clock=first)
+            first = False
+            found, delays, _ = await histogram_run(bench, 64, window_start, 2, 20, 10, skews)
+            dut._log.info("window %s, capture phase %d: phases %s", label, phase,
+                          sorted(set(found)))
+            if bench.late_apply:
+                late.add((window_start, phase))
+            assert all(f is not None for f in found), f"{label}, phase {phase}: link without a gap"
+            assert delays == [3 - skew for skew in skews], f"{label}, phase {phase}: delays {delays}"
+    # an apply that passed before the write only where the run ends within a crossing of it
+    assert late == {(0, 2), (0, 7), (1, 0), (1, 1)}, f"late applies {sorted(late)}"

@@ -148,7 +148,7 @@ OOS_CAUSE = layout([("strobe_missing", 1, 1), ("strobe_phase", 1, 1), ("bc0_miss
 INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "tcd_timing",
           "tcd_csr_apply", "inject_csr_done", "tcd_csr_throttle", "tcd_csr_running",
           "tcd_csr_synced", "tcd_csr_oos_cause", "lrx_csr_locked", "lrx_csr_events",
-          "bxa_csr_mismatch", "bxa_csr_hist_status", "bxa_csr_delay_write", "bxa_csr_delay",
+          "bxa_csr_mismatch", "bxa_csr_hist_status", "bxa_csr_delay_write", "bxa_csr_delay_apply", "bxa_csr_delay",
           "srp_csr_halo_missing",
           "l1b_csr_events", "l1b_csr_next_event", "rin_csr_events", "evb_csr_reject",
           "evb_csr_occupancy", "cal_csr_status", "cal_csr_events", "axis_csr_tdata", "axis_csr_tlast", "axis_csr_tvalid",
