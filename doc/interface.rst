@@ -500,7 +500,7 @@ A missing halo on port n thus forces the whole of row 0, and one on a corner por
 Latency buffer
 --------------
 
-The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. The candidate part holds the candidate count and the eight candidate positions of the cluster finder in codewords 0 and 1, and the two sum words of the transverse-energy sums in codeword 2. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
+The latency buffer keeps, for every aligned crossing, a record at index ``X mod 1024``, where ``X`` is the crossing's tag. The primitive part holds the 32 primitives, the quadrant sums, the total, the window bits, the aligned bunch count and BC0 tag. The flag part holds the 32 flags, the 32 classes, the 32 tower error bits and the missing-halo bits, and is written after the halo deadline. The candidate part holds the candidate count and the eight candidate positions of the cluster finder in codewords 0 and 1, and the transverse-energy sums with their four bits in codeword 2. Each part is protected by (72, 64) SECDED words and carries the upper six bits of ``X`` as a stamp. A valid bit per row and part is cleared by reset and set by the write.
 
 An L1A in crossing ``C`` reads the record of tag ``C - L1B_LATENCY`` (modulo 2**16). ``L1B_LATENCY`` may range from ``HALO_DEADLINE + 4`` to 960. A shorter latency can read records that are not yet written. Each part is then found or reported stale on its own, depending on the latency and ``CAPTURE_PHASE``. Each part is decoded on its own:
 
