@@ -1,7 +1,7 @@
 Giau-TRC microarchitecture
 ==========================
 
-The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into thirteen units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
+The block is one clock domain at 384 MHz with eight cycles per bunch crossing. It is split into fourteen units, which exchange packed structures defined in ``gt_pkg``. The alignment unit, the latency buffer, the readout inputs, the event builder and the register block follow the crossings through the registered timing broadcast ``tcd_timing``, and units with settings take the active configuration copies of the register block. Resets come from one reset synchronizer in ``gt_top``.
 
 Units
 -----
@@ -37,6 +37,10 @@ Units
    * - gt_clu
      - 1
      - local-maximum seeds, 3 x 3 and 2 x 2 sums, isolation, eight compacted electron and photon candidates
+     - flops
+   * - gt_met
+     - 1
+     - transverse-energy sums of the tile with rounding, clamp, saturation and error bits, 16 multipliers shared over four cycles
      - flops
    * - gt_srp
      - 1
@@ -106,6 +110,8 @@ Cycle numbers count from the capture cycle ``C`` of a crossing inside the block,
      - C + 21
    * - candidates out of gt_clu
      - C + 23
+   * - transverse-energy sums out of gt_met
+     - C + 25
    * - snapshot of primitives, sums and candidates in gt_ttx
      - C + 27
    * - first trigger output word
@@ -117,7 +123,7 @@ Each FIR engine handles one slot per cycle. The strip map select, the tap produc
 
 Compression takes five stages: the compare with every segment start and the choice of segment, the segment select and offset, the partial products of each byte of the offset with each nibble of the slope, their sum, and the base with saturation. The fine-grain bit takes three stages beside it: the partial products of each byte of Et with each nibble of the ratio, their sum together with the best pair, and the compare. The tower stage forms the four adjacent pairs and which pair of each overlapping two is larger, and the fine-grain stage picks the best. The total energy adds pairs of towers, then the quadrants, the total, the offset and the window bits, one stage each.
 
-gt_ttx takes the newest primitives, sums and candidates at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, five cycles on the primitives and sums and three on the candidates. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 29``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word for word in the same cycles, with its own CRC-16 and under the same lane valid. The candidates of a crossing therefore leave with its primitives and at the same latency.
+gt_ttx takes the newest primitives, sums, candidates and transverse-energy sums at ``C + 27``, so each must arrive between ``C + 19`` and ``C + 26``. The cycles from their arrival to ``C + 26`` are the fixed pad of the trigger path, five cycles on the primitives and sums, three on the candidates and one on the transverse-energy sums. A stage added to gt_tpg, gt_tet or gt_clu takes one cycle of the pad, and the first output word stays at ``C + 29``. Lane 2 is formed from the same snapshot as lanes 0 and 1, word for word in the same cycles, with its own CRC-16 and under the same lane valid. The candidates and the transverse-energy sums of a crossing therefore leave with its primitives and at the same latency.
 
 Every pipeline stage that uses shadowed settings holds its own copy. The copy is loaded from the register block's active copy when the aligned crossing with the BC0 tag enters that stage, so no crossing mixes old and new settings. The offset and window copies of gt_tet are loaded one stage earlier, as the tagged crossing enters the stage before their use, to keep a select out of the subtract and the compares. The crossing ahead has left the using stage by then, so the effect is the same.
 
@@ -167,6 +173,68 @@ Positions come from a prefix count rather than a sort. The position of a seed is
 The fine-grain bits arrive with the primitives at ``C + 21``. They are held in a register loaded by the valid bit of the primitives, and stage 7 picks the bit of each listed tower by its index.
 
 The seed threshold is copied as the BC0-tagged crossing enters stage 1, for the compare of stage 2. The shift and the isolation fraction are copied as it enters stage 3, for stage 4, and the isolation copy holds ``256 - ISO_FRAC``. ``CLU_SEED`` and ``CLU_CFG`` are shadowed words, and the register block scrubs their active copies as it does every other shadowed word.
+
+Transverse-energy sums
+~~~~~~~~~~~~~~~~~~~~~~
+
+gt_met forms ``EX`` and ``EY`` with 16 multipliers, eight for each component, shared over four cycles of the crossing. The towers are taken in four groups of eight (towers ``8g`` to ``8g + 7`` in group ``g``), one group per cycle. Each group passes two levels of an adder tree, and a three-input add puts its two halves into the crossing sum. The sums leave at ``C + 25`` and reach gt_ttx at ``C + 26``, the last cycle that the lane snapshot at ``C + 27`` accepts. Every stage holds one 16 x 12 multiply or one carry chain of at most 33 bits, the three-input add with a carry-save step in front of its chain. The table gives the cycles in which the registers of each stage hold the crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Stage
+     - Cycle
+     - Work
+   * - 1
+     - C + 17
+     - tower Et, error bits and crossing tag registered, held for the four product cycles
+   * - 2
+     - C + 18 to C + 21
+     - products of group ``g`` at ``C + 18 + g``, each zero unless ``Et > MET_MIN``, the compare running beside the multiply; the error bit and the saturation bits of the towers over all 32 towers at ``C + 18``
+   * - 3
+     - C + 19 to C + 22
+     - four sums of two products per component
+   * - 4
+     - C + 20 to C + 23
+     - two sums of four products
+   * - 5
+     - C + 21 to C + 24
+     - crossing sum, loaded with half a step plus group 0 at ``C + 21`` and accumulating groups 1 to 3
+   * - 6
+     - C + 25
+     - arithmetic shift, clamp to 24 bits, saturation bits, zeros while disabled, sums out
+
+A one-hot step register that follows the valid of the energies selects the group at each multiplier input and loads each stage. Sharing relies on aligned crossings being at least eight cycles apart, which the capture guarantees, and the checker asserts it. Half a step, ``2**(MET_SHIFT - 1)`` or zero, is loaded into the crossing sum in place of the sum so far, so rounding costs no add of its own. The threshold and coefficient copies are taken as the BC0-tagged crossing enters stage 1. The shift and enable copies are taken as it enters stage 4 at ``C + 20``, for the half step and the final shift, when the crossing ahead has already left stage 6.
+
+Two forms were synthesized alone at the slow corner with the synthesis step of ``make pnr-unit PNR_UNIT=met`` (``syn/gt_top.sdc`` with 550 ps held back for the layout, slack reported against the SDC as written). The parallel form registers all 64 products at ``C + 18`` and adds each component in a five-level tree, with half a step in the last add, which puts its sums out at ``C + 24``. It is commit 0b41bd9 of this history.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Multipliers
+     - Cells
+     - Area (um2)
+     - Registers
+     - Worst setup slack
+     - Sums out
+   * - parallel
+     - 64
+     - 39,955
+     - 5,783.7
+     - 5,285
+     - +340.1 ps
+     - C + 24
+   * - shared over four cycles (kept)
+     - 16
+     - 15,593
+     - 2,249.4
+     - 2,350
+     - +495.2 ps
+     - C + 25
+
+The shared form is kept. It meets the clock and the snapshot with 61% fewer cells, because it holds 16 products and a two-level tree instead of 64 products and a five-level tree. Sharing over eight cycles would put the sums out at ``C + 28``, three cycles after the last that the snapshot takes. The layout of the unit was not run.
 
 Readout path
 ------------

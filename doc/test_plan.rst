@@ -233,6 +233,50 @@ the L1A's own crossing before it is written.
      - ``gt_clu_cov.c_settings_change_at_bc0``
      - ``trigger_cluster``, ``trigger_cluster_random``, ``trigger_config``
 
+Transverse-energy sums
+----------------------
+
+``met_unit`` drives ``gt_met`` alone with random and corner tower ``Et``, error bits and settings,
+changed at BC0-tagged crossings, and compares every crossing with a reference of the specification
+written in the test. The directed cases are one tower with each of the coefficients 1,024, -1,024,
+-2,048 and 2,047, exact half steps of both signs, every tower at 65,535 with the largest
+coefficients at shift 0 and 10, ``Et`` at ``MET_CFG.MIN`` and one above, a tower in error with both
+coefficients zero and with one non-zero at ``Et`` 0, the enable cleared and set at BC0, and a reset
+with crossings in flight. The points are taken in the stage that shifts and clamps an enabled
+crossing, except the setting changes, which are taken as the copies are loaded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - clamp to 24 bits acted
+     - ``gt_met_cov.c_clamp``
+     - ``met_unit``
+   * - saturation bit from a tower at 65,535 without a clamp
+     - ``gt_met_cov.c_tower_saturated``
+     - ``met_unit``
+   * - error bit set
+     - ``gt_met_cov.c_error``
+     - ``met_unit``
+   * - exact positive half step rounded
+     - ``gt_met_cov.c_half_positive``
+     - ``met_unit``
+   * - exact negative half step rounded
+     - ``gt_met_cov.c_half_negative``
+     - ``met_unit``
+   * - enable set at BC0
+     - ``gt_met_cov.c_enable_set``
+     - ``met_unit``
+   * - enable cleared at BC0
+     - ``gt_met_cov.c_enable_cleared``
+     - ``met_unit``
+   * - coefficients changed at BC0
+     - ``gt_met_cov.c_coefficients_change_at_bc0``
+     - ``met_unit``
+
 Selective readout
 -----------------
 
