@@ -101,6 +101,7 @@ module gt_csr
   logic                                             scrub_shadow_repair;
   logic          [  SHADOW_INDEX_W-1:0]             scrub_shadow_repair_index;
   logic                                             spy_status_done;
+  logic                                             shadow_hold;
   logic                                             tcd_shadow_apply;
   logic                                             shadow_apply_q;
   logic                                             bxa_shadow_delay_apply;
@@ -207,8 +208,10 @@ module gt_csr
       .irq_o                (irq_o)
   );
 
-  // shadowed registers, applied at BC0
-  assign tcd_shadow_apply = tcd_csr_apply;
+  // Shadowed registers, applied at BC0 unless held. The hold is the stored
+  // bit, so a write of CTRL in the apply cycle acts from the next BC0.
+  assign shadow_hold = ctrl_plain[PLAIN_CTRL][CTRL_SHADOW_HOLD_LSB];
+  assign tcd_shadow_apply = tcd_csr_apply && !shadow_hold;
   assign bxa_shadow_delay = bxa_csr_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,7 +12,7 @@ package gt_csr_pkg;
   localparam int unsigned CAL_COUNTERS = 5;
 
   // plain read-write registers held in gt_csr_ctrl
-  localparam int unsigned NUM_PLAIN = 18;
+  localparam int unsigned NUM_PLAIN = 19;
 
   typedef enum int unsigned {
     PLAIN_SCRATCH          = 0,
@@ -32,7 +32,8 @@ package gt_csr_pkg;
     PLAIN_FILTER_PEDESTAL  = 14,
     PLAIN_FILTER_THR_LOSS  = 15,
     PLAIN_SPY_CFG          = 16,
-    PLAIN_THROTTLE_HYST    = 17
+    PLAIN_THROTTLE_HYST    = 17,
+    PLAIN_CTRL             = 18
   } gt_csr_plain_e;
 
   function automatic logic [ADDR_W-1:0] plain_addr(int unsigned index);
@@ -54,6 +55,7 @@ package gt_csr_pkg;
       PLAIN_FILTER_PEDESTAL:  return FILTER_PEDESTAL_ADDR;
       PLAIN_FILTER_THR_LOSS:  return FILTER_THR_LOSS_ADDR;
       PLAIN_THROTTLE_HYST:    return THROTTLE_HYST_ADDR;
+      PLAIN_CTRL:             return CTRL_ADDR;
       default:                return SPY_CFG_ADDR;
     endcase
   endfunction
@@ -77,6 +79,7 @@ package gt_csr_pkg;
       PLAIN_FILTER_PEDESTAL:  return FILTER_PEDESTAL_MASK;
       PLAIN_FILTER_THR_LOSS:  return FILTER_THR_LOSS_MASK;
       PLAIN_THROTTLE_HYST:    return THROTTLE_HYST_MASK;
+      PLAIN_CTRL:             return CTRL_MASK;
       default:                return SPY_CFG_MASK;
     endcase
   endfunction
@@ -100,6 +103,7 @@ package gt_csr_pkg;
       PLAIN_FILTER_PEDESTAL:  return FILTER_PEDESTAL_RESET;
       PLAIN_FILTER_THR_LOSS:  return FILTER_THR_LOSS_RESET;
       PLAIN_THROTTLE_HYST:    return THROTTLE_HYST_RESET;
+      PLAIN_CTRL:             return CTRL_RESET;
       default:                return SPY_CFG_RESET;
     endcase
   endfunction

@@ -13,7 +13,10 @@ module gt_csr_chk
     input logic                                     pslverr,
     input logic                                     irq_o,
     input logic                                     write_valid,
+    input logic                                     bc0_apply,
+    input logic                                     hold,
     input logic                                     apply,
+    input logic                                     bxa_apply,
     input logic                                     delay_apply,
     input logic [ LINK_DELAY_COUNT-1:0][DATA_W-1:0] delay,
     input logic [     SHADOW_WORDS-1:0]             inject_hit,
@@ -108,6 +111,15 @@ module gt_csr_chk
       repair_check_q |-> active[repair_index_q] == repair_expected_q)
   else $error("repair did not reload the last applied copy");
 
+  // shadow hold
+  held_bc0_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |-> bc0_apply && !hold)
+  else $error("apply without a BC0 or while held");
+
+  bxa_apply_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> bxa_apply == $past(apply))
+  else $error("alignment apply strobe not a cycle after the apply");
+
   for (genvar word = 0; word < SHADOW_WORDS; word++) begin : g_word
     localparam bit IsDelay = word >= LINK_DELAY_SHADOW
         && word < LINK_DELAY_SHADOW + LINK_DELAY_COUNT * LINK_DELAY_SHADOW_STEP;
@@ -139,6 +151,17 @@ module gt_csr_chk
       ) && applied[word] == active[word])
       else $error("word %0d: late auto-align delays not applied", word);
     end
+
+    held_bc0_keeps_word_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bc0_apply && hold && !late_delay && !inject_hit[word]
+        && !(repair && repair_index == SHADOW_INDEX_W'(word))
+        |=> $stable(
+        active[word]
+    ) && $stable(
+        applied[word]
+    ))
+    else $error("word %0d changed at a BC0 while the shadow hold was set", word);
 
     // words for the logic never carry an upset active copy
     assign active_bad = ^{active[word], active_parity[word]};
@@ -180,7 +203,10 @@ bind gt_csr gt_csr_chk u_gt_csr_chk (
     .pslverr      (pslverr),
     .irq_o        (irq_o),
     .write_valid  (apb_regs_write.valid),
+    .bc0_apply    (tcd_csr_apply),
+    .hold         (shadow_hold),
     .apply        (tcd_shadow_apply),
+    .bxa_apply    (csr_bxa_apply),
     .delay_apply  (bxa_csr_delay_write && bxa_shadow_delay_apply),
     .delay        (bxa_shadow_delay),
     .inject_hit   (u_shadow.inject_hit_q),

@@ -132,7 +132,7 @@ CAL_STATUS = layout([("armed", 1, 1), ("running", 1, 1), ("done", 1, 1), ("pendi
                      ("step", 3, 1), ("pulse", 8, 1), ("passes", 16, 1)])
 CAL_EVENTS = layout([("fired", 1, 1), ("read_out", 1, 1), ("refused", 1, 1), ("missed", 1, 1),
                      ("skipped", 1, 1), ("done", 1, 1)])
-INJECT = layout([("target", 3, 1), ("link", 5, 1), ("bit_a", 7, 1), ("bit_b", 7, 1)])
+INJECT = layout([("target", 3, 1), ("link", 5, 1), ("bit_a", 7, 1), ("bit_b", 7, 1), ("word", 2, 1)])
 TL_EVENTS = layout([("bad_frame", 1, 1), ("lock_lost", 1, 1), ("mismatch", 1, 1)])
 RL_EVENTS = layout([("crc", 1, 1), ("length", 1, 1), ("timeout", 1, 1), ("missing", 1, 1),
                     ("header_mismatch", 1, 1), ("stray_word", 1, 1), ("derand_single", 1, 1),

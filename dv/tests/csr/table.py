@@ -6,6 +6,7 @@ CSR = ["rtl/common.f", "rtl/macros/macros.f", "dv/bind/common.f", "rtl/csr/csr.f
 TESTS = [
     dict(name="csr_map", toplevel="gt_csr", filelists=CSR, module="test_csr_map"),
     dict(name="csr_shadow", toplevel="gt_csr", filelists=CSR, module="test_csr_shadow"),
+    dict(name="csr_hold", toplevel="gt_csr", filelists=CSR, module="test_csr_hold"),
     dict(name="csr_status", toplevel="gt_csr", filelists=CSR, module="test_csr_status"),
     dict(name="csr_spy", toplevel="gt_csr", filelists=CSR, module="test_csr_spy"),
     dict(name="csr_map_two_state", toplevel="gt_csr", filelists=CSR, module="test_csr_map",

@@ -71,8 +71,12 @@ async def access_types(dut):
             else:
                 await env.write(addr, 0xFFFFFFFF)
                 expected[addr] = 0
+    status = env.reg("STATUS")
     for addr, value in expected.items():
         read = await env.read(addr)
+        if env.top and addr == status.addrs[0]:
+            # the throttle of the whole block follows the random thresholds written above
+            read &= ~status.fields["THROTTLE"][1]
         assert read == value, f"0x{addr:04X}: read 0x{read:08X}, expected 0x{value:08X}"
 
     # shadowed registers keep their active copy until the apply

@@ -384,6 +384,8 @@ async def bad_word_held_at_port(dut):
     model = Model(env)
     parity = env.reg("PARITY_STATUS")
     rng = env.random
+    # the scrubber checks one word per cycle, and the flip lands just behind it
+    scrub_round = len(env.shadow_words()) + 20
     await write_all(env, model, 128)
     await env.apply()
     model.apply()
@@ -403,7 +405,7 @@ async def bad_word_held_at_port(dut):
         await inject_behind_scrub(env, name, index, bit)
         stored = await env.read(addr + ACTIVE_OFFSET)
         assert stored == applied ^ (1 << bit), f"{name}: active read 0x{stored:08X}"
-        await watch_ports(env, model, 200)
+        await watch_ports(env, model, scrub_round)
         assert await env.read(addr + ACTIVE_OFFSET) == applied, f"{name} not repaired"
         assert await env.read(addr) == staged
         status = await env.read(parity.addrs[0])
@@ -425,7 +427,7 @@ async def bad_word_held_at_port(dut):
     for name, value in expected_ports(model).items():
         seen = int(getattr(env.csr, name).value)
         assert seen == value, f"after the apply: {name} 0x{seen:X}, expected 0x{value:X}"
-    await watch_ports(env, model, 200)
+    await watch_ports(env, model, scrub_round)
     assert await env.read(addr + ACTIVE_OFFSET) == 0x00012345
 
 
