@@ -124,7 +124,9 @@ Every pipeline stage that uses shadowed settings holds its own copy. The copy is
 Occupancy histogram
 ~~~~~~~~~~~~~~~~~~~
 
-gt_bxa updates the histogram in a pipeline beside the delay rings. The occupancy of every link and the ``HIST_MASK`` settings are taken at ``C``, and the crossing tag at ``C + 1``. The window start is reduced modulo the orbit length by a restoring division with one quotient bit per stage, seven stages for orbit lengths of 64 to 4,096, and the mask start is reduced in the same stages. The window index and the masked bit are formed side by side with one subtract, wrap and compare each, and registered at ``C + 9``. A masked capture enters ``C + 10`` with the occupancy of every link cleared. The RAM is read at ``C + 10`` and written at ``C + 12``, so two captures, which are at least eight cycles apart, never meet on its single port.
+gt_bxa updates the histogram in a pipeline beside the delay rings. The occupancy of every link and the ``HIST_MASK`` settings are taken at ``C``, and the crossing tag at ``C + 1``. In that cycle the window start and the mask start are reduced modulo the orbit length by a restoring division of six quotient bits, which covers orbit lengths of 64 to 4,096, and registered at ``C + 2``. This is the longest path of the unit. Synthesis of gt_bxa alone times it from the orbit-length port, with the port budget of the unit tops, at 244 ps of slack at the slow corner. The window index and the masked bit are formed side by side with one subtract, wrap and compare each, and registered at ``C + 3``. A masked capture enters ``C + 4`` with the occupancy of every link cleared. The RAM is read at ``C + 4`` and written at ``C + 6``, so two captures, which are at least eight cycles apart, never meet on its single port. The gap detectors take the updated counts at ``C + 6``, and the capture that ends a run has its phases at ``C + 7`` and its auto-align delays written to the staging copies at ``C + 8``.
+
+A window that ends at the last bunch of the orbit ends less than a crossing before the next BC0, so the apply of that BC0 can come before the delays are staged. gt_csr gives gt_bxa a strobe one cycle after every apply, and gt_bxa notes the strobes from the capture that ends the run on. A strobe in the capture cycle itself stands for an apply in the cycle before, which the ports place after a capture in phase 1. When an apply has passed, the delay write carries ``bxa_csr_delay_apply`` and gt_csr loads the delays into the active and last-applied copies and the configuration register with the write. gt_csr does the same for a write in the apply cycle or the cycle after it, which the flag cannot cover because the strobe is a cycle late. The delays reach the ring at ``C + 9``, the read of the earliest BC0-tagged crossing (``BX_OFFSET`` 0 and a capture phase of 1 or more), so the trigger path changes at that crossing as if the delays had been staged in time. The one exception is a window that ends at bunch 0 with ``CAPTURE_PHASE`` 1 and ``BX_OFFSET`` 0, whose last capture is itself the BC0-tagged crossing and still uses the delays in use before. Only the active copies read over APB change later than the apply cycle, by up to nine cycles, and ``HIST_STATUS.APPLIED`` is then set together with ``DONE``. A run that ends earlier in the orbit stages its delays before the apply as usual.
 
 Cluster finder
 ~~~~~~~~~~~~~~
@@ -398,6 +400,11 @@ A start or stop pulse is held in a command register until the next decision. The
      - ``tp_valid_o``, amplitude, mask and six counter pulses
 
 The unit has 215 flops in the RTL, all with an asynchronous reset. Synthesis of the unit alone keeps 212 of them, because flops with the same input, such as the fired pulse and ``tp_valid_o``, are merged, and gives 1,025 cells. Its layout estimate meets the 2,604 ps clock with 130 ps to spare, with the unit's ports timed as top-level ports. The latest path runs from ``xing_start`` of the broadcast through the decision to the enable of the pass count.
+
+Shadow hold
+-----------
+
+gt_csr gates the apply of gt_tcd with ``CTRL.SHADOW_HOLD`` as stored, so a write of ``CTRL`` that completes in the apply cycle acts from the next BC0. The gated apply loads the active and last-applied copies and the configuration register, and its registered copy is the apply strobe of gt_bxa, which sets ``HIST_STATUS.APPLIED`` from it. No other unit sees the apply. Units copy their settings from the configuration register when the BC0-tagged crossing reaches them, and while the hold is set that register keeps the values in use, so every tagged crossing copies the same settings again. Staged words, auto-align delays included, stay in the staging copies, and the first BC0 after the hold is cleared loads them all in one cycle. The scrubber and error injection act on the active copies as usual while the hold is set.
 
 Changes from the plan
 ---------------------
