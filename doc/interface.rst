@@ -264,7 +264,7 @@ The window has ``W = min(256, N)`` positions. The window index of a capture is `
 
 During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which an occupied position follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
 
-When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the next BC0, when ``HIST_STATUS.APPLIED`` is set.
+When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the first BC0 whose apply is not earlier than the cycle before the capture that ends the run, when ``HIST_STATUS.APPLIED`` is set. The delays are staged eight cycles after that capture. When the apply comes before them, which happens only for a window that ends within a crossing of BC0, they are loaded into the active copies together with the staging write, at most nine cycles after the apply cycle, and ``APPLIED`` is set together with ``DONE``. Either way they take effect from the BC0-tagged aligned crossing of that BC0. With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is itself that crossing, so ``BX_OFFSET`` must then be at least 1.
 
 The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
 
@@ -906,7 +906,7 @@ Registers
 
 The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Every access takes one wait state, in which the address latched in the setup phase is decoded, so ``pready`` is first high in the second cycle of the access phase. Reads of the spy window take a second wait state. An access whose setup phase falls in reset is started in its first access cycle and takes one more wait state.
 
-Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0, and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
+Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0 (auto-align delays that follow the apply are loaded as `Histogram alignment`_ gives), and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
 
 While ``CTRL.SHADOW_HOLD`` is set, no BC0 applies any staged word, and the first BC0 after it is cleared applies every staged word together, so a set of settings written over several crossings (33 words of transverse-energy coefficients take about 100 cycles) never takes effect in part. This holds for staged words written by auto-align too, and ``HIST_STATUS.APPLIED`` is set at the BC0 that applies them. The apply cycle uses the value of ``SHADOW_HOLD`` before a write in that cycle, so a write that clears the hold in the apply cycle lets the next BC0 apply. With ``SHADOW_HOLD`` clear, its reset value, the apply is as above.
 

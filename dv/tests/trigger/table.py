@@ -41,12 +41,9 @@ TESTS += [
 ]
 # auto-align with windows that end at the last bunch, at the bunch before it, mid-orbit and at bunch 0
 HIST_APPLY = dict(last_bunch=0, bunch_before_last=127, across_bc0=64, ends_at_bc0=1)
-# with the window ending at the last bunch or the bunch before it, the delays reach the lanes a BC0 late
-LATE_APPLY = "auto-align delays act from the BC0 after the next one instead of the next one"
 TESTS += [
     dict(name=f"trigger_hist_apply_{case}", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist_apply",
-         env=dict(PYTHONPATH=PYTHONPATH, HIST_WINDOW_START=str(start)),
-         **(dict(known_issue=LATE_APPLY) if case in ("last_bunch", "bunch_before_last") else {}))
+         env=dict(PYTHONPATH=PYTHONPATH, HIST_WINDOW_START=str(start)))
     for case, start in HIST_APPLY.items()
 ]
 TESTS += [
