@@ -28,6 +28,7 @@ unit_build = $(COMMON)+$(1)$(addprefix +,$(call unit_bind,$(1))):gt_$(call unit_
 LINT_FILELISTS := \
   rtl/gt_top.f$(addprefix +,$(BIND_LISTS)):gt_top \
   $(foreach f,$(UNIT_LISTS),$(call unit_build,$(f))) \
+  $(call unit_build,rtl/l1b/l1b.f):FIFO_DEPTH=4,RUN_QUEUE_DEPTH=2 \
   $(COMMON):gt_ram_sp \
   $(COMMON):gt_ram_sp:WIDTH=112,DEPTH=256,MACRO_WIDTH=128 \
   $(COMMON):gt_ram_sp:WIDTH=256,DEPTH=1024,MACRO_WIDTH=256 \

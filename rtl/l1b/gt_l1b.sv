@@ -1,7 +1,11 @@
 module gt_l1b
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
+#(
+    parameter  int unsigned FIFO_DEPTH      = L1A_FIFO_DEPTH,
+    parameter  int unsigned RUN_QUEUE_DEPTH = RUN_DEPTH,
+    localparam int unsigned FifoEntryAddrW  = $clog2(FIFO_DEPTH)
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  gt_timing_t                         tcd_timing,
@@ -35,7 +39,7 @@ module gt_l1b
     input  logic                               evb_l1b_desc_pop,
     // throttle inputs and status
     output logic            [        SLOT_W:0] l1b_tcd_open_slots,
-    output logic            [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
+    output logic            [FifoEntryAddrW:0] l1b_tcd_fifo_count,
     output logic                               l1b_tcd_lost,
     output logic                               l1b_tcd_runs_full,
     output gt_l1b_events_t                     l1b_csr_events,
@@ -89,7 +93,9 @@ module gt_l1b
       .lbuf_events_lookup_new  (lbuf_events_lookup_new)
   );
 
-  gt_l1b_events u_events (
+  gt_l1b_events #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_events (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .tcd_timing                (tcd_timing),
@@ -129,7 +135,9 @@ module gt_l1b
       .l1b_csr_next_event        (l1b_csr_next_event)
   );
 
-  gt_l1b_runs u_runs (
+  gt_l1b_runs #(
+      .RUN_QUEUE_DEPTH(RUN_QUEUE_DEPTH)
+  ) u_runs (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .events_runs_flush         (events_runs_flush),

@@ -1,7 +1,11 @@
 module gt_l1b_events
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
+#(
+    // a power of two, the pointers wrap
+    parameter  int unsigned FIFO_DEPTH     = L1A_FIFO_DEPTH,
+    localparam int unsigned FifoEntryAddrW = $clog2(FIFO_DEPTH)
+) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  gt_timing_t                              tcd_timing,
@@ -41,13 +45,13 @@ module gt_l1b_events
     output logic                                    l1b_evb_desc_valid,
     input  logic                                    evb_l1b_desc_pop,
     // throttle and counters
-    output logic            [L1A_FIFO_PTR_W:0]      l1b_tcd_fifo_count,
+    output logic            [FifoEntryAddrW:0]      l1b_tcd_fifo_count,
     output logic                                    l1b_tcd_lost,
     output gt_l1b_events_t                          l1b_csr_events,
     output logic            [     EVENT_W-1:0]      l1b_csr_next_event
 );
 
-  localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
+  localparam int unsigned FifoCountW = FifoEntryAddrW + 1;
   localparam int unsigned PendingCountW = PENDING_PTR_W + 1;
   localparam int unsigned OwedW = 4;
   localparam int unsigned DescW = $bits(gt_frag_desc_t);
@@ -71,9 +75,9 @@ module gt_l1b_events
   gt_cal_mark_t l1a_cal;
 
   // L1A FIFO
-  logic [L1A_FIFO_PTR_W-1:0] write_ptr_q;
-  logic [L1A_FIFO_PTR_W-1:0] commit_ptr_q;
-  logic [L1A_FIFO_PTR_W-1:0] read_ptr_q;
+  logic [FifoEntryAddrW-1:0] write_ptr_q;
+  logic [FifoEntryAddrW-1:0] commit_ptr_q;
+  logic [FifoEntryAddrW-1:0] read_ptr_q;
   logic [FifoCountW-1:0] fifo_count_q;
   logic head_loaded_q;
   logic fifo_full;
@@ -128,7 +132,7 @@ module gt_l1b_events
   assign ecr_apply = tcd_timing.ecr && (flush || !lost_q);
   assign l1a_number = (flush || ecr_apply) ? '0 : next_event_q;
 
-  assign fifo_full = !flush && (fifo_count_q == FifoCountW'(L1A_FIFO_DEPTH));
+  assign fifo_full = !flush && (fifo_count_q == FifoCountW'(FIFO_DEPTH));
   assign pending_full = !flush && (pending_count_q == PendingCountW'(PENDING_DEPTH));
   assign throttle_open = flush || (tcd_throttle == THROTTLE_READY)
       || (tcd_throttle == THROTTLE_WARNING);
@@ -269,7 +273,7 @@ module gt_l1b_events
 
   gt_ram_sp #(
       .WIDTH      (DescW),
-      .DEPTH      (L1A_FIFO_DEPTH),
+      .DEPTH      (FIFO_DEPTH),
       .MACRO_DEPTH(FIFO_MACRO_DEPTH),
       .MACRO_WIDTH(FIFO_MACRO_WIDTH)
   ) u_fifo_ram (

@@ -36,7 +36,6 @@ package gt_l1b_pkg;
 
   // run queue
   localparam int unsigned RUN_DEPTH = 16;
-  localparam int unsigned RUN_PTR_W = $clog2(RUN_DEPTH);
   localparam int unsigned RUN_COUNT_W = EVENT_W;
 
   // primitive part, words 0 to 4 come from the primitive generator

@@ -1,7 +1,10 @@
 module gt_l1b_runs
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
+#(
+    parameter  int unsigned RUN_QUEUE_DEPTH = RUN_DEPTH,
+    localparam int unsigned RunPtrW         = $clog2(RUN_QUEUE_DEPTH)
+) (
     input  logic               clk,
     input  logic               rst_n,
     // applied in this order within a cycle
@@ -22,7 +25,7 @@ module gt_l1b_runs
     output logic               runs_tcd_full
 );
 
-  localparam int unsigned RunCountW = RUN_PTR_W + 1;
+  localparam int unsigned RunCountW = RunPtrW + 1;
 
   typedef struct packed {
     logic                   flushed;
@@ -31,19 +34,19 @@ module gt_l1b_runs
     logic [RUN_COUNT_W-1:0] count;
   } run_t;
 
-  run_t [RUN_DEPTH-1:0] runs_q;
+  run_t [RUN_QUEUE_DEPTH-1:0] runs_q;
   logic [RunCountW-1:0] run_count_q;
   logic open_q;
 
-  run_t [RUN_DEPTH-1:0] runs_next;
+  run_t [RUN_QUEUE_DEPTH-1:0] runs_next;
   logic [RunCountW-1:0] run_count_next;
   logic open_next;
 
   // terms of the state alone, ready early in the cycle
-  run_t [RUN_DEPTH:0] runs_ext;
-  logic [RUN_DEPTH:0] tail_at;
-  logic [RUN_DEPTH:0] free_at;
-  logic [RUN_DEPTH:0][RUN_COUNT_W-1:0] count_grown;
+  run_t [RUN_QUEUE_DEPTH:0] runs_ext;
+  logic [RUN_QUEUE_DEPTH:0] tail_at;
+  logic [RUN_QUEUE_DEPTH:0] free_at;
+  logic [RUN_QUEUE_DEPTH:0][RUN_COUNT_W-1:0] count_grown;
   logic [RUN_COUNT_W-1:0] head_count_taken;
   logic [RUN_COUNT_W-1:0] pair_count;
   logic [RUN_COUNT_W-1:0] pair_count_taken;
@@ -63,12 +66,12 @@ module gt_l1b_runs
   logic merge;
   logic join_tail;
   logic start;
-  logic [RUN_DEPTH-1:0] fresh_at;
+  logic [RUN_QUEUE_DEPTH-1:0] fresh_at;
 
   // one empty entry past the last, for the shift
   assign runs_ext = {run_t'('0), runs_q};
 
-  for (genvar index = 0; index <= RUN_DEPTH; index++) begin : g_position
+  for (genvar index = 0; index <= RUN_QUEUE_DEPTH; index++) begin : g_position
     assign tail_at[index] = RunCountW'(index + 1) == run_count_q;
     assign free_at[index] = RunCountW'(index) == run_count_q;
     assign count_grown[index] = runs_ext[index].count + 1'b1;
@@ -86,7 +89,7 @@ module gt_l1b_runs
   // whether the entry is the own one follows a resync of this cycle, so both
   // sums are formed first
   assign head_first_taken = events_runs_consume_own ? head_first_own : head_first_next;
-  assign queue_at_depth = run_count_q == RunCountW'(RUN_DEPTH);
+  assign queue_at_depth = run_count_q == RunCountW'(RUN_QUEUE_DEPTH);
 
   always_comb begin
     fresh_run = '{
@@ -116,9 +119,9 @@ module gt_l1b_runs
   // Every entry is picked from early terms by the late decisions, so the
   // commands of the cycle only steer multiplexers.
   always_comb begin
-    for (int run = 0; run < RUN_DEPTH; run++) begin
+    for (int run = 0; run < RUN_QUEUE_DEPTH; run++) begin
       if (merge) begin
-        fresh_at[run] = run == RUN_DEPTH - 1;
+        fresh_at[run] = run == RUN_QUEUE_DEPTH - 1;
       end else if (head_leaves) begin
         fresh_at[run] = start && free_at[run+1];
       end else begin
@@ -128,7 +131,7 @@ module gt_l1b_runs
   end
 
   always_comb begin
-    for (int run = 0; run < RUN_DEPTH; run++) begin
+    for (int run = 0; run < RUN_QUEUE_DEPTH; run++) begin
       if (merge || head_leaves) begin
         runs_next[run] = runs_ext[run+1];
         if (join_tail && tail_at[run+1]) begin

@@ -1,7 +1,10 @@
 module gt_l1b_events_chk
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = L1A_FIFO_DEPTH,
+    localparam int unsigned FifoEntryAddrW = $clog2(FIFO_DEPTH)
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               flush,
@@ -12,7 +15,7 @@ module gt_l1b_events_chk
     input logic                               l1a,
     input logic                               l1a_accept,
     input logic                               l1a_lost,
-    input logic            [L1A_FIFO_PTR_W:0] fifo_count,
+    input logic            [FifoEntryAddrW:0] fifo_count,
     input logic                               fifo_pop,
     input logic                               fetch,
     input logic                               commit,
@@ -52,7 +55,7 @@ module gt_l1b_events_chk
 
   fifo_push_not_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l1a_accept |-> flush || fifo_count < (L1A_FIFO_PTR_W + 1)'(L1A_FIFO_DEPTH))
+      l1a_accept |-> flush || fifo_count < (FifoEntryAddrW + 1)'(FIFO_DEPTH))
   else $error("push into a full L1A FIFO");
 
   fifo_pop_not_empty_a :
@@ -61,7 +64,7 @@ module gt_l1b_events_chk
 
   fifo_count_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q |-> fifo_count <= (L1A_FIFO_PTR_W + 1)'(L1A_FIFO_DEPTH))
+      started_q |-> fifo_count <= (FifoEntryAddrW + 1)'(FIFO_DEPTH))
   else $error("L1A FIFO count past its depth");
 
   one_fifo_ram_access_a :
@@ -160,7 +163,7 @@ module gt_l1b_events_chk
   // in a ring, and a resync turns every pending one into a flushed one. A pop
   // in the resync cycle takes the descriptor shown before the resync.
   localparam int unsigned RingW = 12;
-  localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
+  localparam int unsigned FifoCountW = FifoEntryAddrW + 1;
 
   logic [EVENT_W-1:0] expected_number_q[2**RingW];
   gt_event_type_e expected_type_q[2**RingW];
@@ -189,7 +192,7 @@ module gt_l1b_events_chk
   assign lost_state = lost_state_q && !flush;
   assign entries = flush ? '0 : entries_q;
   assign next_number = (flush || (ecr && !lost_state)) ? '0 : next_number_q;
-  assign lost_expected = !flush && (lost_state || entries == FifoCountW'(L1A_FIFO_DEPTH));
+  assign lost_expected = !flush && (lost_state || entries == FifoCountW'(FIFO_DEPTH));
   assign normal_expected = !lost_expected && slots_free
       && (flush || throttle == THROTTLE_READY || throttle == THROTTLE_WARNING);
   assign expected_type = lost_expected ? EVENT_LOST : normal_expected ? EVENT_NORMAL : EVENT_EMPTY;
@@ -278,7 +281,9 @@ module gt_l1b_events_chk
 
 endmodule
 
-bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
+bind gt_l1b_events gt_l1b_events_chk #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_gt_l1b_events_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
