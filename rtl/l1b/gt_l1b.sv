@@ -72,6 +72,10 @@ module gt_l1b
   logic runs_events_renumbered;
   logic [EVENT_W-1:0] runs_events_first;
   logic runs_events_merge;
+  logic runs_events_next_valid;
+  logic runs_events_next_flushed;
+  logic runs_events_next_merged;
+  logic [EVENT_W-1:0] runs_events_next_first;
 
   gt_l1b_lbuf u_lbuf (
       .clk                     (clk),
@@ -126,6 +130,10 @@ module gt_l1b
       .runs_events_renumbered    (runs_events_renumbered),
       .runs_events_first         (runs_events_first),
       .runs_events_merge         (runs_events_merge),
+      .runs_events_next_valid    (runs_events_next_valid),
+      .runs_events_next_flushed  (runs_events_next_flushed),
+      .runs_events_next_merged   (runs_events_next_merged),
+      .runs_events_next_first    (runs_events_next_first),
       .l1b_evb_desc              (l1b_evb_desc),
       .l1b_evb_desc_valid        (l1b_evb_desc_valid),
       .evb_l1b_desc_pop          (evb_l1b_desc_pop),
@@ -152,6 +160,10 @@ module gt_l1b
       .runs_events_renumbered    (runs_events_renumbered),
       .runs_events_first         (runs_events_first),
       .runs_events_merge         (runs_events_merge),
+      .runs_events_next_valid    (runs_events_next_valid),
+      .runs_events_next_flushed  (runs_events_next_flushed),
+      .runs_events_next_merged   (runs_events_next_merged),
+      .runs_events_next_first    (runs_events_next_first),
       .runs_tcd_full             (l1b_tcd_runs_full)
   );
 

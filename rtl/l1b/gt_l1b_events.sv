@@ -40,6 +40,10 @@ module gt_l1b_events
     input  logic                                    runs_events_renumbered,
     input  logic            [     EVENT_W-1:0]      runs_events_first,
     input  logic                                    runs_events_merge,
+    input  logic                                    runs_events_next_valid,
+    input  logic                                    runs_events_next_flushed,
+    input  logic                                    runs_events_next_merged,
+    input  logic            [     EVENT_W-1:0]      runs_events_next_first,
     // descriptors in output order
     output gt_frag_desc_t                           l1b_evb_desc,
     output logic                                    l1b_evb_desc_valid,
@@ -59,6 +63,7 @@ module gt_l1b_events
   typedef logic [OwedW-1:0] owed_t;
 
   logic unused_inputs;
+  logic unused_head;
 
   // event numbering
   logic [EVENT_W-1:0] next_event_q;
@@ -79,9 +84,14 @@ module gt_l1b_events
   logic [FifoEntryAddrW-1:0] commit_ptr_q;
   logic [FifoEntryAddrW-1:0] read_ptr_q;
   logic [FifoCountW-1:0] fifo_count_q;
+  logic [FifoCountW-1:0] fifo_count_next;
   logic head_loaded_q;
+  logic ahead_loaded_q;
   logic fifo_full;
+  logic fetch_head;
+  logic fetch_ahead;
   logic fetch;
+  logic [FifoEntryAddrW-1:0] fifo_addr;
   logic fifo_pop;
 
   // L1As waiting for their record
@@ -104,14 +114,20 @@ module gt_l1b_events
   logic [DescW-1:0] fifo_rdata;
   gt_frag_desc_t fifo_desc;
 
-  // descriptor selection and output register
+  // head of this cycle, head of the next and the output register
   logic show_flushed;
   logic show_fifo;
+  logic own_shown;
+  logic [EVENT_W-1:0] head_own_number;
+  logic next_own;
+  logic next_own_ready;
+  gt_frag_desc_t next_own_desc;
+  gt_frag_desc_t next_desc;
+  logic next_valid;
   logic desc_pop;
-  gt_frag_desc_t head_desc;
-  logic head_valid;
   gt_frag_desc_t desc_q;
   logic desc_valid_q;
+  logic desc_own_q;
 
   // counter pulses
   owed_t single_owed_q;
@@ -125,6 +141,9 @@ module gt_l1b_events
     tcd_timing.bc0,
     commit_lookup.xing
   };
+
+  // the run queue head of this cycle is read only by the checker
+  assign unused_head = ^{runs_events_valid, runs_events_renumbered, runs_events_first};
 
   // classification, resync and ECR first
   assign l1a = tcd_timing.l1a;
@@ -268,8 +287,23 @@ module gt_l1b_events
   assign events_slots_flags_slot = pending_head.slot;
   assign events_slots_flags = commit_lookup.record.flag;
 
-  // FIFO records, written in L1A order and read at the head
-  assign fetch = !flush && !commit && !head_loaded_q && (fifo_count_q > FifoCountW'(pending_count_q));
+  // FIFO records, written in L1A order. The RAM read ahead of the head keeps
+  // the entry after a shown own descriptor ready for its pop.
+  assign own_shown = desc_valid_q && desc_own_q;
+  assign fetch_head = !flush && !commit && !head_loaded_q && !ahead_loaded_q && !own_shown
+      && (fifo_count_q > FifoCountW'(pending_count_q));
+  assign fetch_ahead = !flush && !commit && !fifo_pop && own_shown && !ahead_loaded_q
+      && (fifo_count_q > FifoCountW'(pending_count_q) + FifoCountW'(1));
+  assign fetch = fetch_head || fetch_ahead;
+
+  always_comb begin
+    fifo_addr = read_ptr_q;
+    if (commit) begin
+      fifo_addr = commit_ptr_q;
+    end else if (fetch_ahead) begin
+      fifo_addr = read_ptr_q + 1'b1;
+    end
+  end
 
   gt_ram_sp #(
       .WIDTH      (DescW),
@@ -280,74 +314,84 @@ module gt_l1b_events
       .clk  (clk),
       .ce   (commit || fetch),
       .we   (commit),
-      .addr (commit ? commit_ptr_q : read_ptr_q),
+      .addr (fifo_addr),
       .wdata(commit_desc),
       .rdata(fifo_rdata)
   );
 
   assign fifo_desc = gt_frag_desc_t'(fifo_rdata);
 
-  // next fragment in output order
+  // head of this cycle, whose own entry is in the RAM output or already shown
   assign show_flushed = runs_events_flushed || flush;
   assign show_fifo = !show_flushed && (fifo_count_q != '0);
+  assign head_own_number = head_loaded_q ? fifo_desc.event_number : desc_q.event_number;
+
+  // The register holds the head of its own cycle, formed from the run queue
+  // and L1A FIFO state after this cycle's commands. A pop therefore shows the
+  // next fragment in the following cycle. A resync of this cycle still shows
+  // in the register one cycle late, and the event builder takes no
+  // descriptor in a resync cycle.
+  assign fifo_count_next = flush ? FifoCountW'(l1a_accept)
+      : fifo_count_q + FifoCountW'(l1a_accept) - FifoCountW'(fifo_pop);
+  assign next_own = !runs_events_next_flushed && (fifo_count_next != '0);
+  assign next_own_ready = !flush && (fifo_pop ? ahead_loaded_q : (head_loaded_q || own_shown));
+  assign next_own_desc = (fifo_pop || head_loaded_q) ? fifo_desc : desc_q;
+  assign next_valid = runs_events_next_valid && (!next_own || next_own_ready);
 
   always_comb begin
-    head_desc  = '0;
-    head_valid = runs_events_valid && (!show_fifo || head_loaded_q);
-    if (show_fifo) begin
-      head_desc = fifo_desc;
+    next_desc = '0;
+    if (next_own) begin
+      next_desc = next_own_desc;
     end else begin
-      head_desc.event_type   = show_flushed ? EVENT_FLUSHED : EVENT_LOST;
-      head_desc.event_number = runs_events_first;
+      next_desc.event_type   = runs_events_next_flushed ? EVENT_FLUSHED : EVENT_LOST;
+      next_desc.event_number = runs_events_next_first;
     end
-    head_desc.renumbered = runs_events_renumbered;
+    next_desc.renumbered = runs_events_next_merged;
   end
 
-  // The event builder sees the head one cycle late, from a register. A popped
-  // head stays in the register for the cycle in which it leaves the queue, so
-  // the valid drops for that cycle. A resync shows on the head at once and in
-  // the register one cycle later, which the event builder allows for because
-  // it takes no descriptor in a resync cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_valid_q <= 1'b0;
+      desc_own_q   <= 1'b0;
     end else begin
-      desc_valid_q <= head_valid && !evb_l1b_desc_pop;
+      desc_valid_q <= next_valid;
+      desc_own_q   <= next_own;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_valid) begin
-      desc_q <= head_desc;
+    if (next_valid) begin
+      desc_q <= next_desc;
     end
   end
 
   assign l1b_evb_desc = desc_q;
   assign l1b_evb_desc_valid = desc_valid_q;
 
-  // The output handler pops only the registered descriptor, which the checker
-  // asserts. It is the head of this cycle, so the pop takes the head directly.
+  // The output handler pops only the registered descriptor, which is the
+  // head of this cycle.
   assign desc_pop = evb_l1b_desc_pop;
   assign fifo_pop = desc_pop && show_fifo;
   assign events_runs_consume = desc_pop;
   assign events_runs_consume_own = fifo_pop;
-  assign events_runs_consume_number = fifo_desc.event_number;
+  assign events_runs_consume_number = head_own_number;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q   <= '0;
-      commit_ptr_q  <= '0;
-      read_ptr_q    <= '0;
-      fifo_count_q  <= '0;
-      head_loaded_q <= 1'b0;
+      write_ptr_q  <= '0;
+      commit_ptr_q <= '0;
+      read_ptr_q   <= '0;
+      fifo_count_q <= '0;
     end else begin
       if (l1a_accept) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
+      if (flush || l1a_accept || fifo_pop) begin
+        fifo_count_q <= fifo_count_next;
+      end
       if (flush) begin
         commit_ptr_q <= write_ptr_q;
         read_ptr_q   <= write_ptr_q;
-        fifo_count_q <= FifoCountW'(l1a_accept);
       end else begin
         if (commit) begin
           commit_ptr_q <= commit_ptr_q + 1'b1;
@@ -355,13 +399,24 @@ module gt_l1b_events
         if (fifo_pop) begin
           read_ptr_q <= read_ptr_q + 1'b1;
         end
-        if (l1a_accept || fifo_pop) begin
-          fifo_count_q <= fifo_count_q + FifoCountW'(l1a_accept) - FifoCountW'(fifo_pop);
-        end
       end
-      if (flush || fifo_pop || fetch) begin
-        head_loaded_q <= fetch;
-      end
+    end
+  end
+
+  // what the RAM output holds, the head entry or the one after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_loaded_q  <= 1'b0;
+      ahead_loaded_q <= 1'b0;
+    end else if (flush) begin
+      head_loaded_q  <= 1'b0;
+      ahead_loaded_q <= 1'b0;
+    end else if (fetch) begin
+      head_loaded_q  <= fetch_head;
+      ahead_loaded_q <= fetch_ahead;
+    end else if (fifo_pop) begin
+      head_loaded_q  <= ahead_loaded_q;
+      ahead_loaded_q <= 1'b0;
     end
   end
 

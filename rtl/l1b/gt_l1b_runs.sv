@@ -20,6 +20,11 @@ module gt_l1b_runs
     output logic               runs_events_flushed,
     output logic               runs_events_renumbered,
     output logic [EVENT_W-1:0] runs_events_first,
+    // head of the next cycle, after the commands of this one
+    output logic               runs_events_next_valid,
+    output logic               runs_events_next_flushed,
+    output logic               runs_events_next_merged,
+    output logic [EVENT_W-1:0] runs_events_next_first,
     // merge of a full queue, and the queue at its limit
     output logic               runs_events_merge,
     output logic               runs_tcd_full
@@ -192,6 +197,11 @@ module gt_l1b_runs
   assign runs_events_flushed = runs_q[0].flushed;
   assign runs_events_renumbered = runs_q[0].renumbered;
   assign runs_events_first = runs_q[0].first;
+
+  assign runs_events_next_valid = run_count_next != '0;
+  assign runs_events_next_flushed = runs_next[0].flushed;
+  assign runs_events_next_merged = runs_next[0].renumbered;
+  assign runs_events_next_first = runs_next[0].first;
 
   assign runs_events_merge = events_runs_append && queue_full;
   assign runs_tcd_full = queue_at_depth;

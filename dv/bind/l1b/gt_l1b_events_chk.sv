@@ -25,7 +25,9 @@ module gt_l1b_events_chk
     input logic                               runs_renumbered,
     input gt_cal_mark_t                       cal_mark,
     input gt_cal_outcome_t                    cal_outcome,
-    input logic                               head_valid,
+    input logic                               show_fifo,
+    input logic                               head_loaded,
+    input logic                               own_shown,
     input gt_frag_desc_t                      desc,
     input logic                               desc_valid,
     input logic                               desc_pop
@@ -93,9 +95,14 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid)
   else $error("descriptor popped while not valid");
 
-  // The descriptor is the head of the previous cycle. A merge may mark the
-  // run of a shown descriptor, so the mark alone may rise before the pop, and
-  // a resync turns it into a flushed one in the next cycle.
+  // The register holds the head of its own cycle. A merge may mark the run
+  // of a shown descriptor, so the mark alone may rise before the pop, and a
+  // resync turns it into a flushed one in the next cycle. An own entry is
+  // ready at the head once the RAM output or the register holds it.
+  logic head_valid;
+
+  assign head_valid = runs_valid && (!show_fifo || head_loaded || own_shown);
+
   gt_frag_desc_t desc_unmarked;
 
   always_comb begin
@@ -119,9 +126,13 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> head_valid)
   else $error("registered descriptor no longer at the head");
 
-  desc_gone_after_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |=> !desc_valid)
-  else $error("popped descriptor still shown");
+  // a head that is ready is shown, unless its entry left the RAM this cycle
+  desc_no_bubble_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && !flush && runs_valid && (!show_fifo || head_loaded) && !$past(
+      fetch
+  ) |-> desc_valid)
+  else $error("ready head not shown");
 
   // a bad candidate part reaches the fragment as count 0 and zero positions
   desc_cand_bad_zero_a :
@@ -144,18 +155,14 @@ module gt_l1b_events_chk
 
   desc_renumbered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q && desc_valid |-> desc.renumbered == $past(
-      runs_renumbered
-  ))
+      desc_valid |-> desc.renumbered == runs_renumbered)
   else $error("descriptor and run queue disagree on the renumbered mark");
 
   fifo_number_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q && desc_valid && !desc.renumbered
       && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY)
-      |-> desc.event_number == $past(
-      runs_first
-  ))
+      |-> desc.event_number == runs_first)
   else $error("L1A FIFO head and run queue disagree on the event number");
 
   // Every L1A gives exactly one descriptor, in order, with its own number
@@ -304,7 +311,9 @@ bind gt_l1b_events gt_l1b_events_chk #(
     .runs_renumbered(runs_events_renumbered),
     .cal_mark       (cal_l1b_mark),
     .cal_outcome    (l1b_cal_outcome),
-    .head_valid     (head_valid),
+    .show_fifo      (show_fifo),
+    .head_loaded    (head_loaded_q),
+    .own_shown      (own_shown),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),
     .desc_pop       (evb_l1b_desc_pop)
