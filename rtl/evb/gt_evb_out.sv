@@ -71,10 +71,13 @@ module gt_evb_out
   logic resync;
   logic desc_take;
   logic desc_short;
+  gt_frag_desc_t desc_now;
   logic decide_ready;
   logic decide_reject;
   logic decide_accept;
   logic header_load;
+  logic header_direct;
+  gt_evb_out_seq_e after_header;
   logic [SumW-1:0] normal_length;
   gt_evb_out_status_t record_status;
   gt_evb_out_status_t decision_status;
@@ -110,21 +113,26 @@ module gt_evb_out
     tcd_timing.bc0,
     tcd_timing.l1a,
     tcd_timing.ecr,
-    desc_q.event_type,
-    desc_q.slot
+    desc_now.slot
   };
 
   assign resync = tcd_timing.resync;
 
-  // descriptor and decision intake
+  // descriptor and decision intake, a decision ready at once taken with the descriptor
   assign desc_take = (state_q == SEQ_IDLE) && l1b_evb_desc_valid && !header_wait_q && !resync;
   assign desc_short = l1b_evb_desc.event_type != EVENT_NORMAL;
+  assign desc_now = desc_take ? l1b_evb_desc : desc_q;
 
-  assign decide_ready = (state_q == SEQ_DECIDE) && !decision_wait_q && build_out_decision_valid
-      && !resync;
+  assign decide_ready = ((state_q == SEQ_DECIDE) || (desc_take && !desc_short))
+      && !decision_wait_q && build_out_decision_valid && !resync;
   assign decide_reject = decide_ready && build_out_decision.reject;
   assign decide_accept = decide_ready && !build_out_decision.reject && (&build_out_len_valid);
   assign header_load = (desc_take && desc_short) || decide_reject || decide_accept;
+
+  // A header goes to the stream in the cycle it is formed when the stream
+  // takes a beat, so two-beat fragments follow one another without a gap.
+  assign header_direct = header_load && stream_seq_ready;
+  assign after_header = ((desc_take && desc_short) || decide_reject) ? SEQ_TRAILER : SEQ_TRIGGER;
 
   always_comb begin
     normal_length = SumW'(FIXED_BEATS);
@@ -137,29 +145,19 @@ module gt_evb_out
   always_comb begin
     record_status                 = '0;
     decision_status               = '0;
-    record_status.prim_single     = desc_q.record.prim_single;
-    record_status.prim_bad        = desc_q.record.prim_bad;
-    record_status.flag_single     = desc_q.record.flag_single;
-    record_status.flag_bad        = desc_q.record.flag_bad;
-    record_status.cand_single     = desc_q.record.cand_single;
-    record_status.cand_bad        = desc_q.record.cand_bad;
-    record_status.renumbered      = desc_q.renumbered;
-    record_status.calibration     = desc_q.cal.calibration;
+    record_status.prim_single     = desc_now.record.prim_single;
+    record_status.prim_bad        = desc_now.record.prim_bad;
+    record_status.flag_single     = desc_now.record.flag_single;
+    record_status.flag_bad        = desc_now.record.flag_bad;
+    record_status.cand_single     = desc_now.record.cand_single;
+    record_status.cand_bad        = desc_now.record.cand_bad;
+    record_status.renumbered      = desc_now.renumbered;
+    record_status.calibration     = desc_now.cal.calibration;
     decision_status.filter_enable = build_out_decision.filter_enable;
     decision_status.above_min     = build_out_decision.above_min;
     decision_status.above_max     = build_out_decision.above_max;
     decision_status.in_window     = build_out_decision.in_window;
     decision_status.incomplete    = build_out_decision.incomplete;
-    if (desc_take) begin
-      record_status.prim_single = l1b_evb_desc.record.prim_single;
-      record_status.prim_bad    = l1b_evb_desc.record.prim_bad;
-      record_status.flag_single = l1b_evb_desc.record.flag_single;
-      record_status.flag_bad    = l1b_evb_desc.record.flag_bad;
-      record_status.cand_single = l1b_evb_desc.record.cand_single;
-      record_status.cand_bad    = l1b_evb_desc.record.cand_bad;
-      record_status.renumbered  = l1b_evb_desc.renumbered;
-      record_status.calibration = l1b_evb_desc.cal.calibration;
-    end
   end
 
   // header fields by fragment type
@@ -167,23 +165,20 @@ module gt_evb_out
     header_next              = '0;
     header_next.marker       = FRAG_HEADER_MARKER;
     header_next.version      = FRAG_VERSION;
-    header_next.event_number = desc_q.event_number;
-    header_next.bunch        = desc_q.bunch;
-    header_next.orbit        = desc_q.orbit;
+    header_next.event_number = desc_now.event_number;
+    header_next.bunch        = desc_now.bunch;
+    header_next.orbit        = desc_now.orbit;
     header_next.status       = record_status | decision_status;
     header_next.length       = SHORT_FRAG_BEATS;
-    if (desc_take) begin
-      header_next.event_type   = l1b_evb_desc.event_type;
-      header_next.event_number = l1b_evb_desc.event_number;
-      if (l1b_evb_desc.event_type == EVENT_EMPTY) begin
-        header_next.bunch  = l1b_evb_desc.bunch;
-        header_next.orbit  = l1b_evb_desc.orbit;
+    if (desc_take && desc_short) begin
+      header_next.event_type = desc_now.event_type;
+      if (desc_now.event_type == EVENT_EMPTY) begin
         header_next.status = record_status;
       end else begin
         header_next.bunch             = '0;
         header_next.orbit             = '0;
         header_next.status            = '0;
-        header_next.status.renumbered = l1b_evb_desc.renumbered;
+        header_next.status.renumbered = desc_now.renumbered;
       end
     end else if (decide_reject) begin
       header_next.event_type = EVENT_REJECTED;
@@ -293,6 +288,12 @@ module gt_evb_out
     seq_stream_beat = '0;
     seq_stream_beat.kind = BEAT_BODY;
     case (state_q)
+      SEQ_IDLE, SEQ_DECIDE: begin
+        seq_stream_valid = header_direct;
+        seq_stream_beat.kind = BEAT_HEADER;
+        seq_stream_beat.decision_pop = decide_reject;
+        seq_stream_beat.data = header_next;
+      end
       SEQ_HEADER: begin
         seq_stream_valid = stream_seq_ready;
         seq_stream_beat.kind = BEAT_HEADER;
@@ -342,16 +343,23 @@ module gt_evb_out
     end else begin
       case (state_q)
         SEQ_IDLE: begin
-          state_enable = desc_take;
-          state_next   = desc_short ? SEQ_HEADER : SEQ_DECIDE;
-          short_next   = desc_short;
-          reject_next  = 1'b0;
+          state_enable      = desc_take;
+          state_next        = SEQ_DECIDE;
+          short_next        = desc_short || decide_reject;
+          reject_next       = decide_reject;
+          section_beat_next = '0;
+          if (header_direct) begin
+            state_next = after_header;
+          end else if (header_load) begin
+            state_next = SEQ_HEADER;
+          end
         end
         SEQ_DECIDE: begin
-          state_enable = decide_reject || decide_accept;
-          state_next   = SEQ_HEADER;
-          short_next   = decide_reject;
-          reject_next  = decide_reject;
+          state_enable      = header_load;
+          state_next        = header_direct ? after_header : SEQ_HEADER;
+          short_next        = decide_reject;
+          reject_next       = decide_reject;
+          section_beat_next = '0;
         end
         SEQ_HEADER: begin
           state_enable      = push;

@@ -345,6 +345,18 @@ module gt_evb_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pop_wait_q) < 32'(frag_len_q) + 3)
   else $error("descriptor waits %0d cycles with the output ready", pop_wait_q);
 
+  // A short descriptor shown in the cycle after the pop of a two-beat
+  // fragment is popped two cycles after it while the output is ready, so
+  // two-beat fragments leave one every two cycles.
+  short_back_to_back_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_l1b_desc_pop && words[3][FRAG_LEN_W-1:0] == FRAG_LEN_W'(2) && m_axis_tready
+      && $past(
+      m_axis_tready
+  ) && !resync ##1 l1b_evb_desc_valid && l1b_evb_desc.event_type != EVENT_NORMAL && m_axis_tready &&
+      !resync |=> evb_l1b_desc_pop)
+  else $error("two-beat fragments not back to back");
+
   // block streams, one builder at a time, each block opening with its header word
   len_pop_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n)
