@@ -23,8 +23,6 @@ PROOFS = [
     # a slot's flags are committed before its broadcast, over the timing unit and the latency buffer
     dict(name="l1b_flags_cover", sby="slots/l1b_flags.sby", task="cover"),
     dict(name="l1b_flags", sby="slots/l1b_flags.sby", task="prove"),
-    # mutant m31 of the mutant table, equal to the product with the lemmas of l1b_flags
-    dict(name="l1b_m31", sby="slots/l1b_m31.sby"),
     dict(name="rin_slots", sby="slots/rin_slots.sby", task="prove"),
     dict(name="rin_slots_cover", sby="slots/rin_slots.sby", task="cover"),
     # block FIFOs

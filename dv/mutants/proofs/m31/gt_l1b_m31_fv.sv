@@ -1,7 +1,10 @@
 module gt_l1b_m31_fv
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
+#(
+    // 0 compares the outputs alone, for the search from reset
+    parameter bit CHECK_STATE = 1
+) (
     input logic                                clk,
     input logic             [        FC_W-1:0] fc_cmd,
     input logic                                fc_strobe,
@@ -25,9 +28,10 @@ module gt_l1b_m31_fv
     input logic                                desc_pop
 );
 
-  // The product with its lemmas, which are proved here again
+  // The product with its lemmas, which are proved here again. The search
+  // from reset leaves them out.
   gt_l1b_flags_fv #(
-      .CHECK(0)
+      .CHECK(CHECK_STATE ? 0 : 2)
   ) u_product (
       .clk          (clk),
       .fc_cmd       (fc_cmd),
@@ -104,14 +108,21 @@ module gt_l1b_m31_fv
       assert (timeout == u_product.timeout);
       assert (timeout_slot == u_product.timeout_slot);
       assert (open_count == u_product.l1b_open_slots);
-      // lemmas: the same state, and the mutant's flags-ready bits cover the product's
-      assert (u_mutant.head_q == u_product.u_l1b.u_slots.head_q);
-      assert (u_mutant.open_count_q == u_product.u_l1b.u_slots.open_count_q);
-      assert (u_mutant.bcast_count_q == u_product.u_l1b.u_slots.bcast_count_q);
-      assert (u_mutant.timed_count_q == u_product.u_l1b.u_slots.timed_count_q);
-      assert (u_mutant.timeout_due_q == u_product.u_l1b.u_slots.timeout_due_q);
-      assert (u_mutant.table_q == u_product.u_l1b.u_slots.table_q);
-      assert ((u_product.u_l1b.u_slots.flags_ready_q & ~u_mutant.flags_ready_q) == '0);
+    end
+  end
+
+  // lemmas: the same state, and the mutant's flags-ready bits cover the product's
+  if (CHECK_STATE) begin : g_state
+    always @(posedge clk) begin
+      if (u_product.rst_n) begin
+        assert (u_mutant.head_q == u_product.u_l1b.u_slots.head_q);
+        assert (u_mutant.open_count_q == u_product.u_l1b.u_slots.open_count_q);
+        assert (u_mutant.bcast_count_q == u_product.u_l1b.u_slots.bcast_count_q);
+        assert (u_mutant.timed_count_q == u_product.u_l1b.u_slots.timed_count_q);
+        assert (u_mutant.timeout_due_q == u_product.u_l1b.u_slots.timeout_due_q);
+        assert (u_mutant.table_q == u_product.u_l1b.u_slots.table_q);
+        assert ((u_product.u_l1b.u_slots.flags_ready_q & ~u_mutant.flags_ready_q) == '0);
+      end
     end
   end
 
