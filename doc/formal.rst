@@ -26,14 +26,14 @@ Proofs
      - Assumptions
    * - ``l1b_order``
      - The tracked L1A gives exactly one descriptor, in its place among the pending L1As, with its own event number (unless its run is marked renumbered) and the type that its class and any later resync give it. An L1A away from a crossing start, which only a misplaced strobe gives, is expected as an empty event unless it is lost or flushed. No descriptor is shown without a pending L1A.
-     - ``gt_tcd``, ``gt_l1b_lbuf``, ``gt_l1b_events`` and ``gt_l1b_runs`` at full size, the read data of the latency-buffer RAMs left free and the L1A FIFO RAM replaced by a model of its event number and type fields
-     - bounded, 12 cycles
+     - ``gt_tcd``, ``gt_l1b_events`` and ``gt_l1b_runs`` with an L1A FIFO of 2 entries and a run queue of 2 runs, the record lookups of the latency buffer left free and the L1A FIFO RAM replaced by a model of its event number and type fields
+     - bounded, 14 cycles
      - The output handler pops only a shown descriptor. The strobe and fast-command inputs of the timing unit are free, so L1A, resync and ECR come in any cycle that the timing unit gives them. The configuration, the trigger-path records, the slot ring's free report and slot, and the occupancies of the slot ring and the event builder are free as well.
    * - ``l1b_classes``
      - An L1A is lost exactly when the L1A FIFO holds 64 entries or an earlier L1A since the resync was lost. Normal events, and only they, take a slot, and an L1A away from a crossing start never does. The FIFO count equals the entries held.
      - as ``l1b_order``
      - unbounded, k-induction over 3 steps with lemmas
-     - as ``l1b_order``, and a shown descriptor is still at the head of the queue. The descriptor leaves an output register that holds the head of the previous cycle, and proving that the head has not moved on would need the L1As of every run counted in the induction. ``l1b_order`` and the checker of ``gt_l1b_events`` in every simulation assert it.
+     - as ``l1b_order``, and a shown descriptor is still at the head of the queue. The descriptor leaves an output register loaded with the head that the queue will have after the commands of each cycle, and proving that the register and the head agree would need the L1As of every run counted in the induction. ``l1b_order`` and the checker of ``gt_l1b_events`` in every simulation assert it.
    * - ``evb_queue``
      - The tracked entry of the decision and length queue leaves exactly once, after the entries ahead of it. The empty and full flags match the entries held.
      - ``gt_evb_queue`` with 8 entries of 4 bits
@@ -49,11 +49,6 @@ Proofs
      - ``gt_tcd`` and ``gt_l1b`` at full size, the read data of the latency-buffer RAMs and of the L1A FIFO RAM left free
      - unbounded
      - None. Every input of both units is free, including the fast commands, the configuration, the occupancy and loss inputs of the throttle, the trigger-path records and the event builder's release and pop.
-   * - ``l1b_m31``
-     - Mutant m31 of the mutant table, which sets the flags-ready bit of a slot when the slot is taken instead of clearing it, gives the same outputs as the product's slot ring in every cycle. Its state equals the product's, except that its flags-ready bits cover the product's.
-     - as ``l1b_flags``, with the mutated ``gt_l1b_slots`` beside the product's ring and fed with its inputs
-     - unbounded
-     - Both rings start from the same state in the registers that have no reset (the slot table and the broadcast and time-out output registers), which is what equivalence of two designs with the same registers means.
    * - ``rin_slots``
      - A readout input closes a slot once, and only while it holds it. Its derandomizer is written only in a held slot that it has not closed, and never in the slot that it closes in that cycle. Every channel decision in flight, and every decision that retires, belongs to a slot that is filling or whose packet has ended.
      - ``gt_rin_slots`` and ``gt_rin_zs`` of one link
@@ -70,7 +65,7 @@ Proofs
      - unbounded
      - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). A close may come in a resync cycle, because the readout inputs send the close valid from a register, and it is dropped there. Builders pass a decided slot once each, in ring order.
    * - ``evb_out``
-     - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus three cycles, which is at most 25 cycles.
+     - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus two cycles, which is at most 24 cycles.
      - ``gt_evb_out`` with blocks of 1 to 3 beats
      - unbounded
      - The descriptor type and number, the decision's reject bit and the block lengths stay until taken.
@@ -105,7 +100,7 @@ Proofs
      - unbounded
      - as ``cal_record``
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). ``l1b_m31`` compares a mutant with the product and has no counterpart in simulation.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap.
 
 Flags before the broadcast
 --------------------------
@@ -114,7 +109,7 @@ The broadcast of a slot waits for phase 3 or later of a crossing after its L1A, 
 
 The proof is by k-induction over 3 steps with lemmas, each proved with the property: the phase and crossing-start relations of the timing broadcast, an L1A away from a crossing start only with OUT_OF_SYNC, the read, decode and lookup of the record in phases 2, 3 and 4, at most one pending L1A outside OUT_OF_SYNC and only in phases 2 to 5, and, for every held slot without flags, the crossing of the slot equal to the current one, a phase from 2 to 5 and the slot's own normal L1A at the head of the pending L1As.
 
-``l1b_m31`` keeps the product whole and places the mutated ring beside the product's, fed with the same inputs. The mutated module is written by ``formal/slots/mutant_copy.py`` from its row of the mutant table onto a copy in the run folder, as the mutant run applies it, with the module renamed. Since the mutated ring gives the product's outputs in every cycle from the same inputs, a latency buffer built around it sees the same inputs in every cycle as the product, so the two behave alike. The proof uses the lemmas of ``l1b_flags`` and adds the state of the two rings as its own lemmas.
+Mutant m31 of the mutant table sets the flags-ready bit of a slot when the slot is taken instead of clearing it. Its proof ``dv/mutants/proofs/m31/m31.sby`` runs in ``make mutant-proofs`` with the other miters. It keeps the product whole and places the mutated ring beside the product's, fed with the same inputs. The mutated module is written by ``formal/slots/mutant_copy.py`` from its row of the mutant table onto a copy in the run folder, as the mutant run applies it, with the module renamed. Since the mutated ring gives the product's outputs in every cycle from the same inputs, a latency buffer built around it sees the same inputs in every cycle as the product, so the two behave alike. The prove task uses the lemmas of ``l1b_flags``, adds the state of the two rings as its own lemmas and shows that the mutated ring gives the same outputs in every cycle. The bmc task compares the outputs alone from reset over 24 cycles and runs only when the prove task does not pass.
 
 Mutant m52 of the block builder is proved in the same way, by a miter of the product ``gt_evb_build`` and a mutated copy written by the same script. It runs in ``make mutant-proofs`` rather than ``make formal``, and the mutant section of the verification README describes it.
 
@@ -128,14 +123,14 @@ The positions are referenced as one-hot ranks taken from at-least counts along t
 What the proofs leave out
 -------------------------
 
-* ``l1b_order`` is bounded. Twelve cycles reach resyncs in any cycle, event-counter resets, flushed runs, misplaced L1As and up to three L1As waiting for their record, but neither a full L1A FIFO nor a full run queue. The cover run reaches a full run queue and a run merge in cycle 19, and a full L1A FIFO needs at least 66 cycles because the first L1A reaches the latency buffer in cycle 2. Lost events and run merges are therefore covered only by ``l1b_classes`` and by simulation. A deeper bound takes more than the 3 minutes allowed for one proof, and an unbounded proof with lemmas on the run queue did not finish within that time. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
+* ``l1b_order`` is bounded and runs at small depths. With an L1A FIFO of 2 entries and a run queue of 2 runs, 14 cycles reach resyncs in any cycle, event-counter resets, flushed runs, misplaced L1As, a full L1A FIFO, lost L1As, a full run queue and run merges, and the cover run shows a full FIFO, a lost L1A, a lost L1A into a full run queue and a merge in step 5 and the descriptor of a tracked lost L1A in step 10. At that FIFO depth at most one L1A waits for its record beside a new one. At the product depths (64 and 16) a full L1A FIFO needs at least 66 cycles, and a bound of 12 cycles was the most that finished within the 3 minutes allowed for one proof. The record lookups are free inputs, so the proof holds for any timing of the records, and the latency buffer itself is left out. The latency-buffer record and the bunch and orbit fields of a descriptor are not checked.
 * ``evb_queue`` runs at 8 entries. The RTL uses 64, and the queue is generic in its depth.
 * The slot proofs are joined by their assumptions: ``l1b_slots`` gives the ring order that ``rin_slots`` assumes, and ``evb_slots`` gives the release after every close that both assume. The block builders and the derandomizer reads are not part of them.
 * ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
 * ``rin_slots`` leaves the outcome of the timing window free, so it proves where decisions land and when slots close, not which channels are late or dropped. The readout tests check those against the model.
 * ``evb_out`` limits blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
-* ``l1b_flags`` and ``l1b_m31`` reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
+* ``l1b_flags`` and the proof of mutant m31 reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
 * ``clu_cand`` checks that a listed candidate carries the word that stage 5 formed for its tower and the fine-grain bit held for the last stage, not how the energy, core, isolation and error bits are formed, nor that the fine-grain bits belong to the same crossing. The trigger tests and the checker cover those.
 * The calibration proofs take the outcome from the latency buffer as a free input and do not check the read-out and refused pulses, the amplitude and mask of a firing or the order of steps and pulses. The unit test checks those against its model. Their model of the start requires the start crossing to follow the decision that took the start, as the RTL does.
 
@@ -144,9 +139,13 @@ Results
 
 All proofs pass and every cover run reaches its cases. On the tree with the calibration sequencer and the registered descriptor and close valid, the whole run of 16 proofs and 11 cover runs took 6 min 29 s of wall time with two proofs at a time, on an 8-core machine shared with layout and equivalence jobs. Earlier runs took 3 to 5 minutes at a load average of 15 to 20, and the longest were ``evb_out`` and the cover run of ``evb_slots``, each about 2 minutes.
 
-``l1b_flags``, its cover run and ``l1b_m31`` were added later and run on their own with ``make formal ONLY=l1b_flags,l1b_flags_cover,l1b_m31``, two at a time. The proof took 12 to 17 s, the cover run 64 to 73 s with its four cases reached in 4 to 22 steps, and ``l1b_m31`` 23 to 27 s. The whole ``make formal`` has not been timed with them. On copies of the RTL, a latency buffer that never commits flags makes the property of ``l1b_flags`` fail in a bounded check of 16 steps without the lemmas, and a mutant whose flags-ready bit is never set makes the induction of ``l1b_m31`` fail.
+``l1b_flags`` and its cover run were added later and run on their own with ``make formal ONLY=l1b_flags,l1b_flags_cover``, two at a time. The proof took 12 to 17 s and the cover run 64 to 73 s with its four cases reached in 4 to 22 steps. The proof of mutant m31 took 23 to 27 s under ``make formal`` and 58 s in ``make mutant-proofs`` on a machine loaded with other work. The whole ``make formal`` has not been timed with them. On copies of the RTL, a latency buffer that never commits flags makes the property of ``l1b_flags`` fail in a bounded check of 16 steps without the lemmas, and a mutant whose flags-ready bit is never set makes the induction of ``l1b_m31`` fail.
 
 ``clu_cand`` and its cover run were added later and run on their own with ``make formal ONLY=clu_cand,clu_cand_cover``, two at a time. The proof took 66 s and the cover run 34 s, which reached its four cases (eight candidates, a seed with an equal neighbour after it, tower 31 listed last, and consecutive crossings under a threshold loaded at BC0) in 9 steps. On copies of the RTL, a bounded check of 10 steps fails for a local maximum that lets the later of two equal neighbours win, for a position one too high for tower 31, and for a fine-grain bit that is not cleared in unused positions.
+
+With the descriptor register that shows the next fragment in the cycle after a pop and the output handler that sends a header in the cycle it takes its descriptor, the proofs of the readout path were run again with ``make formal ONLY=...``, two at a time, on an 8-core machine at a load average of 15 to 28. ``l1b_order`` at an L1A FIFO of 2 entries and a run queue of 2 runs took 75 to 82 s, and its cover run 43 to 53 s with every case reached in 4 to 10 steps. ``l1b_classes`` took 116 s with the added lemma that a shown own descriptor has its record committed, ``evb_slots`` 97 s and its cover run 295 s, ``l1b_slots`` and its cover run 10 s each, ``l1b_flags`` 40 s and its cover run 213 s. ``evb_out`` took 406 s with the earlier bound of the fragment length plus three cycles and 616 s with the bound of plus two cycles, and its cover run (115 s) reaches the wait of 23 cycles. That proof took about 2 minutes on a less loaded machine, so it is the one nearest the 600 s limit of ``formal/run.py``.
+
+For the order proof at small depths, an L1A FIFO of 4 entries and a run queue of 2 runs was tried first. With Yices the bounded check reached step 12 in 3 minutes, and the bit-level bounded check of ABC also reached step 12, while the cover run needs step 14 for the descriptor of a tracked lost L1A. With Bitwuzla and a FIFO of 2 entries, 14 steps took 75 to 95 s and 18 steps had reached step 14 after 3 min 14 s. On a copy of the RTL whose descriptor register takes the entry after a popped one before the RAM has read it, ``l1b_order`` fails in step 8.
 
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.
 

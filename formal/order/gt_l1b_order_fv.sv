@@ -3,7 +3,10 @@ module gt_l1b_order_fv
   import gt_l1b_pkg::*;
 #(
     // 0 follows one L1A to its descriptor, 1 checks the classes of every L1A
-    parameter int unsigned CHECK = 0
+    parameter  int unsigned CHECK           = 0,
+    parameter  int unsigned FIFO_DEPTH      = L1A_FIFO_DEPTH,
+    parameter  int unsigned RUN_QUEUE_DEPTH = RUN_DEPTH,
+    localparam int unsigned FifoEntryAddrW  = $clog2(FIFO_DEPTH)
 ) (
     input logic                              clk,
     // timing receiver and configuration
@@ -37,7 +40,7 @@ module gt_l1b_order_fv
 );
 
   localparam int unsigned OutW = EVENT_W + 2;
-  localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
+  localparam int unsigned FifoCountW = FifoEntryAddrW + 1;
   localparam int unsigned PendingCountW = PENDING_PTR_W + 1;
 
   // reset in the first cycle only
@@ -54,7 +57,7 @@ module gt_l1b_order_fv
   logic running;
   logic synced;
   gt_oos_cause_t oos_cause;
-  logic [L1A_FIFO_PTR_W:0] fifo_count;
+  logic [FifoEntryAddrW:0] fifo_count;
   logic lost;
   logic runs_full;
 
@@ -66,7 +69,7 @@ module gt_l1b_order_fv
       .csr_tcd_timing_cfg  (timing_cfg),
       .csr_tcd_throttle_cfg(throttle_cfg),
       .l1b_tcd_open_slots  (open_slots),
-      .l1b_tcd_fifo_count  (fifo_count),
+      .l1b_tcd_fifo_count  ((L1A_FIFO_PTR_W + 1)'(fifo_count)),
       .l1b_tcd_lost        (lost),
       .l1b_tcd_runs_full   (runs_full),
       .evb_tcd_occupancy   (occupancy),
@@ -123,6 +126,10 @@ module gt_l1b_order_fv
   logic                                  runs_renumbered;
   logic            [   EVENT_W-1:0]      runs_first;
   logic                                  runs_merge;
+  logic                                  runs_next_valid;
+  logic                                  runs_next_flushed;
+  logic                                  runs_next_merged;
+  logic            [   EVENT_W-1:0]      runs_next_first;
   logic                                  slots_calibration;
   gt_cal_outcome_t                       cal_outcome;
   gt_frag_desc_t                         desc;
@@ -130,7 +137,9 @@ module gt_l1b_order_fv
   gt_l1b_events_t                        csr_events;
   logic            [   EVENT_W-1:0]      next_event;
 
-  gt_l1b_events u_events (
+  gt_l1b_events #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_events (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .tcd_timing                (timing),
@@ -161,6 +170,10 @@ module gt_l1b_order_fv
       .runs_events_renumbered    (runs_renumbered),
       .runs_events_first         (runs_first),
       .runs_events_merge         (runs_merge),
+      .runs_events_next_valid    (runs_next_valid),
+      .runs_events_next_flushed  (runs_next_flushed),
+      .runs_events_next_merged   (runs_next_merged),
+      .runs_events_next_first    (runs_next_first),
       .l1b_evb_desc              (desc),
       .l1b_evb_desc_valid        (desc_valid),
       .evb_l1b_desc_pop          (desc_pop),
@@ -170,7 +183,9 @@ module gt_l1b_order_fv
       .l1b_csr_next_event        (next_event)
   );
 
-  gt_l1b_runs u_runs (
+  gt_l1b_runs #(
+      .RUN_QUEUE_DEPTH(RUN_QUEUE_DEPTH)
+  ) u_runs (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .events_runs_flush         (runs_flush),
@@ -185,19 +200,28 @@ module gt_l1b_order_fv
       .runs_events_renumbered    (runs_renumbered),
       .runs_events_first         (runs_first),
       .runs_events_merge         (runs_merge),
+      .runs_events_next_valid    (runs_next_valid),
+      .runs_events_next_flushed  (runs_next_flushed),
+      .runs_events_next_merged   (runs_next_merged),
+      .runs_events_next_first    (runs_next_first),
       .runs_tcd_full             (runs_full)
   );
 
   // The output handler pops only a shown descriptor. The registered
-  // descriptor is the head of the previous cycle, and that head is still
-  // there. The bounded order check and the checker in every simulation assert
-  // it, while the induction of the class check would have to count the L1As
-  // of every run to see it, so there it is assumed.
+  // descriptor is the head of its own cycle. The bounded order check and the
+  // checker in every simulation assert it, while the induction of the class
+  // check would have to count the L1As of every run to see it, so there it
+  // is assumed.
+  logic head_valid;
+
+  assign head_valid = runs_valid
+      && (!u_events.show_fifo || u_events.head_loaded_q || u_events.own_shown);
+
   always @(posedge clk) begin
     if (rst_n) begin
       assume (!desc_pop || desc_valid);
       if (CHECK == 1) begin
-        assume (!desc_valid || u_events.head_valid);
+        assume (!desc_valid || head_valid);
       end
     end
   end
@@ -223,8 +247,8 @@ module gt_l1b_order_fv
   logic normal;
   logic [FifoCountW-1:0] entries_q;
   logic [FifoCountW-1:0] entries;
-  logic [L1A_FIFO_PTR_W-1:0] write_index_q;
-  logic [L1A_FIFO_PTR_W-1:0] write_index;
+  logic [FifoEntryAddrW-1:0] write_index_q;
+  logic [FifoEntryAddrW-1:0] write_index;
   logic [OutW-1:0] pending_q;
   logic pop;
   logic fifo_pop;
@@ -240,17 +264,15 @@ module gt_l1b_order_fv
   assign ecr_apply = ecr && (resync || !lost_state);
   assign number = (resync || ecr_apply) ? '0 : next_q;
   assign entries = entries_q + FifoCountW'(accepted);
-  assign write_index = write_index_q + L1A_FIFO_PTR_W'(accepted);
-  assign loses = !resync && (lost_state || entries == FifoCountW'(L1A_FIFO_DEPTH));
+  assign write_index = write_index_q + FifoEntryAddrW'(accepted);
+  assign loses = !resync && (lost_state || entries == FifoCountW'(FIFO_DEPTH));
   assign normal = !misplaced && (resync || throttle == THROTTLE_READY
                                  || throttle == THROTTLE_WARNING) && slots_free;
   assign pop = desc_pop && desc_valid;
 
-  // The descriptor is registered and a pop takes the head of its own cycle,
-  // so the head tells whether the pop frees an L1A FIFO entry.
-  assign fifo_pop = pop && !resync
-      && (u_events.head_desc.event_type == EVENT_NORMAL
-          || u_events.head_desc.event_type == EVENT_EMPTY);
+  // A pop frees an L1A FIFO entry when the head of its cycle is one, unless a
+  // resync of the same cycle drops the whole FIFO.
+  assign fifo_pop = pop && u_events.show_fifo;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,7 +308,7 @@ module gt_l1b_order_fv
   logic tracked_new_q;
   logic tracked_lost_q;
   logic tracked_lost;
-  logic [L1A_FIFO_PTR_W-1:0] tracked_index_q;
+  logic [FifoEntryAddrW-1:0] tracked_index_q;
   logic tracked_pop;
   gt_event_type_e tracked_class;
   gt_event_type_e tracked_type;
@@ -341,16 +363,16 @@ module gt_l1b_order_fv
   // that steer the output, the event number and type of every entry.
   logic ram_write;
   logic ram_read;
-  logic [L1A_FIFO_PTR_W-1:0] ram_addr;
+  logic [FifoEntryAddrW-1:0] ram_addr;
   gt_frag_desc_t ram_wdata;
   gt_frag_desc_t ram_rdata;
-  logic [EVENT_W-1:0] stored_number_q[L1A_FIFO_DEPTH];
-  gt_event_type_e stored_type_q[L1A_FIFO_DEPTH];
-  logic [L1A_FIFO_PTR_W-1:0] read_addr_q;
+  logic [EVENT_W-1:0] stored_number_q[FIFO_DEPTH];
+  gt_event_type_e stored_type_q[FIFO_DEPTH];
+  logic [FifoEntryAddrW-1:0] read_addr_q;
 
   assign ram_write = u_events.commit;
   assign ram_read  = u_events.fetch && !u_events.commit;
-  assign ram_addr  = ram_write ? u_events.commit_ptr_q : u_events.read_ptr_q;
+  assign ram_addr  = u_events.fifo_addr;
   assign ram_wdata = u_events.commit_desc;
   assign ram_rdata = gt_frag_desc_t'(u_events.fifo_rdata);
 
@@ -376,7 +398,7 @@ module gt_l1b_order_fv
       if (rst_n) begin
         // no descriptor without a pending L1A, and the registered one still at the head
         assert (!desc_valid || pending_q != '0);
-        assert (!desc_valid || u_events.head_valid);
+        assert (!desc_valid || head_valid);
         // the tracked L1A gives exactly its descriptor, in its place and with its number
         assert (!tracked_pop || desc.event_type == tracked_type);
         assert (!tracked_pop || runs_renumbered || desc.event_number == tracked_number_q);
@@ -390,9 +412,15 @@ module gt_l1b_order_fv
       cover (tracked_pop && tracked_type == EVENT_NORMAL);
       cover (tracked_pop && tracked_type == EVENT_EMPTY && ecr_apply);
       cover (tracked_pop && tracked_type == EVENT_EMPTY && tracked_misplaced_q);
-      cover (misplaced && !loses && u_events.pending_count_q == PendingCountW'(3));
+      // three L1As waiting for their record, or as many as a small FIFO holds beside a new one
+      cover (misplaced && !loses
+             && u_events.pending_count_q == PendingCountW'((FIFO_DEPTH > 3) ? 3 : FIFO_DEPTH - 1));
       cover (runs_full);
       cover (runs_merge);
+      cover (fifo_count == FifoCountW'(FIFO_DEPTH));
+      cover (l1a && loses && !lost_state);
+      cover (tracked_pop && tracked_type == EVENT_LOST);
+      cover (l1a && loses && runs_full);
     end
   end
 
@@ -506,19 +534,23 @@ module gt_l1b_order_fv
         // L1A FIFO
         assert (u_events.next_event_q == next_q);
         assert (u_events.lost_q == lost_state);
-        assert (entries <= FifoCountW'(L1A_FIFO_DEPTH));
+        assert (entries <= FifoCountW'(FIFO_DEPTH));
         assert (u_events.write_ptr_q == write_index);
         assert (32'(pending_count) <= 32'(u_events.fifo_count_q));
-        assert (pending_count == PendingCountW'(L1A_FIFO_PTR_W'(u_events.write_ptr_q
+        assert (pending_count == PendingCountW'(FifoEntryAddrW'(u_events.write_ptr_q
                                                              - u_events.commit_ptr_q)));
-        assert (u_events.write_ptr_q == L1A_FIFO_PTR_W'(u_events.read_ptr_q
-                                                      + L1A_FIFO_PTR_W'(u_events.fifo_count_q)));
-        assert (u_events.commit_ptr_q == L1A_FIFO_PTR_W'(u_events.read_ptr_q
-              + L1A_FIFO_PTR_W'(u_events.fifo_count_q - FifoCountW'(pending_count))));
+        assert (u_events.write_ptr_q == FifoEntryAddrW'(u_events.read_ptr_q
+                                                      + FifoEntryAddrW'(u_events.fifo_count_q)));
+        assert (u_events.commit_ptr_q == FifoEntryAddrW'(u_events.read_ptr_q
+              + FifoEntryAddrW'(u_events.fifo_count_q - FifoCountW'(pending_count))));
+        assert (!u_events.own_shown || u_events.fifo_count_q > FifoCountW'(pending_count));
+        assert (!(u_events.head_loaded_q && u_events.ahead_loaded_q));
+        assert (!u_events.ahead_loaded_q || (read_addr_q == FifoEntryAddrW'(u_events.read_ptr_q + 1'b1)
+                                           && u_events.fifo_count_q > FifoCountW'(pending_count) + 1'b1));
         assert (!u_events.head_loaded_q || (read_addr_q == u_events.read_ptr_q
                                           && u_events.fifo_count_q > FifoCountW'(pending_count)));
-        for (int index = 0; index < L1A_FIFO_DEPTH; index++) begin
-          assert (!(FifoCountW'(L1A_FIFO_PTR_W'(L1A_FIFO_PTR_W'(index) - u_events.read_ptr_q))
+        for (int index = 0; index < FIFO_DEPTH; index++) begin
+          assert (!(FifoCountW'(FifoEntryAddrW'(FifoEntryAddrW'(index) - u_events.read_ptr_q))
                   < u_events.fifo_count_q - FifoCountW'(pending_count))
                 || stored_type_q[index] == EVENT_NORMAL || stored_type_q[index] == EVENT_EMPTY);
         end

@@ -2,7 +2,7 @@ module gt_evb_out_fv
   import gt_pkg::*;
 #(
     // consecutive ready cycles within which a waiting descriptor is popped
-    parameter int unsigned POP_BOUND = 25,
+    parameter int unsigned POP_BOUND = 24,
     // largest block in beats, kept small so that a fragment ends within the bound
     parameter int unsigned BLOCK_MAX = 3
 ) (
@@ -153,7 +153,7 @@ module gt_evb_out_fv
                             && tdata[31:24] == FRAG_HEADER_MARKER));
       // and within the bound once everything downstream is ready
       assert (wait_q < WaitW'(POP_BOUND));
-      assert (32'(wait_q) < 32'(frag_len_q) + 3);
+      assert (32'(wait_q) < 32'(frag_len_q) + 2);
       cover (wait_q == WaitW'(POP_BOUND - 1));
       cover (desc_pop && desc.event_type == EVENT_NORMAL && !decision.reject);
     end

@@ -319,7 +319,7 @@ module gt_evb_out_chk
       |-> out_build_decision_pop)
   else $error("decision not popped");
 
-  // A waiting descriptor is popped within three cycles after the end of the
+  // A waiting descriptor is popped within two cycles after the end of the
   // fragment in transmission, while the output, the decision and the blocks
   // are ready. The formal proof of the output handler gives this bound.
   logic pop_ready;
@@ -342,7 +342,7 @@ module gt_evb_out_chk
   end
 
   pop_progress_a :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(pop_wait_q) < 32'(frag_len_q) + 3)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pop_wait_q) < 32'(frag_len_q) + 2)
   else $error("descriptor waits %0d cycles with the output ready", pop_wait_q);
 
   // A short descriptor shown in the cycle after the pop of a two-beat
