@@ -1,11 +1,15 @@
 module gt_l1b
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  gt_timing_t                          tcd_timing,
-    input  gt_throttle_e                        tcd_throttle,
+#(
+    parameter  int unsigned FIFO_DEPTH      = L1A_FIFO_DEPTH,
+    parameter  int unsigned RUN_QUEUE_DEPTH = RUN_DEPTH,
+    localparam int unsigned FifoEntryAddrW  = $clog2(FIFO_DEPTH)
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  gt_timing_t                         tcd_timing,
+    input  gt_throttle_e                       tcd_throttle,
     // calibration crossing, and the outcome of its L1A
     input  gt_cal_crossing_t                    cal_l1b_crossing,
     output gt_cal_outcome_t                     l1b_cal_outcome,
@@ -36,12 +40,12 @@ module gt_l1b
     output logic                                l1b_evb_desc_valid,
     input  logic                                evb_l1b_desc_pop,
     // throttle inputs and status
-    output logic             [        SLOT_W:0] l1b_tcd_open_slots,
-    output logic             [L1A_FIFO_PTR_W:0] l1b_tcd_fifo_count,
-    output logic                                l1b_tcd_lost,
-    output logic                                l1b_tcd_runs_full,
-    output gt_l1b_events_t                      l1b_csr_events,
-    output logic             [     EVENT_W-1:0] l1b_csr_next_event
+    output logic            [        SLOT_W:0] l1b_tcd_open_slots,
+    output logic            [FifoEntryAddrW:0] l1b_tcd_fifo_count,
+    output logic                               l1b_tcd_lost,
+    output logic                               l1b_tcd_runs_full,
+    output gt_l1b_events_t                     l1b_csr_events,
+    output logic            [     EVENT_W-1:0] l1b_csr_next_event
 );
 
   gt_cal_mark_t cal_l1b_mark;
@@ -72,6 +76,10 @@ module gt_l1b
   logic runs_events_renumbered;
   logic [EVENT_W-1:0] runs_events_first;
   logic runs_events_merge;
+  logic runs_events_next_valid;
+  logic runs_events_next_flushed;
+  logic runs_events_next_merged;
+  logic [EVENT_W-1:0] runs_events_next_first;
 
   // calibration mark of this cycle
   always_comb begin
@@ -102,7 +110,9 @@ module gt_l1b
       .lbuf_events_lookup_new  (lbuf_events_lookup_new)
   );
 
-  gt_l1b_events u_events (
+  gt_l1b_events #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_events (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .tcd_timing                (tcd_timing),
@@ -133,6 +143,10 @@ module gt_l1b
       .runs_events_renumbered    (runs_events_renumbered),
       .runs_events_first         (runs_events_first),
       .runs_events_merge         (runs_events_merge),
+      .runs_events_next_valid    (runs_events_next_valid),
+      .runs_events_next_flushed  (runs_events_next_flushed),
+      .runs_events_next_merged   (runs_events_next_merged),
+      .runs_events_next_first    (runs_events_next_first),
       .l1b_evb_desc              (l1b_evb_desc),
       .l1b_evb_desc_valid        (l1b_evb_desc_valid),
       .evb_l1b_desc_pop          (evb_l1b_desc_pop),
@@ -142,7 +156,9 @@ module gt_l1b
       .l1b_csr_next_event        (l1b_csr_next_event)
   );
 
-  gt_l1b_runs u_runs (
+  gt_l1b_runs #(
+      .RUN_QUEUE_DEPTH(RUN_QUEUE_DEPTH)
+  ) u_runs (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .events_runs_flush         (events_runs_flush),
@@ -157,6 +173,10 @@ module gt_l1b
       .runs_events_renumbered    (runs_events_renumbered),
       .runs_events_first         (runs_events_first),
       .runs_events_merge         (runs_events_merge),
+      .runs_events_next_valid    (runs_events_next_valid),
+      .runs_events_next_flushed  (runs_events_next_flushed),
+      .runs_events_next_merged   (runs_events_next_merged),
+      .runs_events_next_first    (runs_events_next_first),
       .runs_tcd_full             (l1b_tcd_runs_full)
   );
 

@@ -1,7 +1,10 @@
 module gt_l1b_events_chk
   import gt_pkg::*;
   import gt_l1b_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = L1A_FIFO_DEPTH,
+    localparam int unsigned FifoEntryAddrW = $clog2(FIFO_DEPTH)
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               flush,
@@ -12,7 +15,7 @@ module gt_l1b_events_chk
     input logic                               l1a,
     input logic                               l1a_accept,
     input logic                               l1a_lost,
-    input logic            [L1A_FIFO_PTR_W:0] fifo_count,
+    input logic            [FifoEntryAddrW:0] fifo_count,
     input logic                               fifo_pop,
     input logic                               fetch,
     input logic                               commit,
@@ -22,7 +25,9 @@ module gt_l1b_events_chk
     input logic                               runs_renumbered,
     input gt_cal_mark_t                       cal_mark,
     input gt_cal_outcome_t                    cal_outcome,
-    input logic                               head_valid,
+    input logic                               show_fifo,
+    input logic                               head_loaded,
+    input logic                               own_shown,
     input gt_frag_desc_t                      desc,
     input logic                               desc_valid,
     input logic                               desc_pop
@@ -52,7 +57,7 @@ module gt_l1b_events_chk
 
   fifo_push_not_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l1a_accept |-> flush || fifo_count < (L1A_FIFO_PTR_W + 1)'(L1A_FIFO_DEPTH))
+      l1a_accept |-> flush || fifo_count < (FifoEntryAddrW + 1)'(FIFO_DEPTH))
   else $error("push into a full L1A FIFO");
 
   fifo_pop_not_empty_a :
@@ -61,7 +66,7 @@ module gt_l1b_events_chk
 
   fifo_count_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q |-> fifo_count <= (L1A_FIFO_PTR_W + 1)'(L1A_FIFO_DEPTH))
+      started_q |-> fifo_count <= (FifoEntryAddrW + 1)'(FIFO_DEPTH))
   else $error("L1A FIFO count past its depth");
 
   one_fifo_ram_access_a :
@@ -90,9 +95,14 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid)
   else $error("descriptor popped while not valid");
 
-  // The descriptor is the head of the previous cycle. A merge may mark the
-  // run of a shown descriptor, so the mark alone may rise before the pop, and
-  // a resync turns it into a flushed one in the next cycle.
+  // The register holds the head of its own cycle. A merge may mark the run
+  // of a shown descriptor, so the mark alone may rise before the pop, and a
+  // resync turns it into a flushed one in the next cycle. An own entry is
+  // ready at the head once the RAM output or the register holds it.
+  logic head_valid;
+
+  assign head_valid = runs_valid && (!show_fifo || head_loaded || own_shown);
+
   gt_frag_desc_t desc_unmarked;
 
   always_comb begin
@@ -116,9 +126,13 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> head_valid)
   else $error("registered descriptor no longer at the head");
 
-  desc_gone_after_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |=> !desc_valid)
-  else $error("popped descriptor still shown");
+  // a head that is ready is shown, unless its entry left the RAM this cycle
+  desc_no_bubble_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && !flush && runs_valid && (!show_fifo || head_loaded) && !$past(
+      fetch
+  ) |-> desc_valid)
+  else $error("ready head not shown");
 
   // a bad candidate part reaches the fragment as count 0, zero positions and zero sums
   desc_cand_bad_zero_a :
@@ -141,18 +155,14 @@ module gt_l1b_events_chk
 
   desc_renumbered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q && desc_valid |-> desc.renumbered == $past(
-      runs_renumbered
-  ))
+      desc_valid |-> desc.renumbered == runs_renumbered)
   else $error("descriptor and run queue disagree on the renumbered mark");
 
   fifo_number_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q && desc_valid && !desc.renumbered
       && (desc.event_type == EVENT_NORMAL || desc.event_type == EVENT_EMPTY)
-      |-> desc.event_number == $past(
-      runs_first
-  ))
+      |-> desc.event_number == runs_first)
   else $error("L1A FIFO head and run queue disagree on the event number");
 
   // Every L1A gives exactly one descriptor, in order, with its own number
@@ -160,7 +170,7 @@ module gt_l1b_events_chk
   // in a ring, and a resync turns every pending one into a flushed one. A pop
   // in the resync cycle takes the descriptor shown before the resync.
   localparam int unsigned RingW = 12;
-  localparam int unsigned FifoCountW = L1A_FIFO_PTR_W + 1;
+  localparam int unsigned FifoCountW = FifoEntryAddrW + 1;
 
   logic [EVENT_W-1:0] expected_number_q[2**RingW];
   gt_event_type_e expected_type_q[2**RingW];
@@ -189,7 +199,7 @@ module gt_l1b_events_chk
   assign lost_state = lost_state_q && !flush;
   assign entries = flush ? '0 : entries_q;
   assign next_number = (flush || (ecr && !lost_state)) ? '0 : next_number_q;
-  assign lost_expected = !flush && (lost_state || entries == FifoCountW'(L1A_FIFO_DEPTH));
+  assign lost_expected = !flush && (lost_state || entries == FifoCountW'(FIFO_DEPTH));
   assign normal_expected = !lost_expected && slots_free
       && (flush || throttle == THROTTLE_READY || throttle == THROTTLE_WARNING);
   assign expected_type = lost_expected ? EVENT_LOST : normal_expected ? EVENT_NORMAL : EVENT_EMPTY;
@@ -278,7 +288,9 @@ module gt_l1b_events_chk
 
 endmodule
 
-bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
+bind gt_l1b_events gt_l1b_events_chk #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_gt_l1b_events_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
@@ -299,7 +311,9 @@ bind gt_l1b_events gt_l1b_events_chk u_gt_l1b_events_chk (
     .runs_renumbered(runs_events_renumbered),
     .cal_mark       (cal_l1b_mark),
     .cal_outcome    (l1b_cal_outcome),
-    .head_valid     (head_valid),
+    .show_fifo      (show_fifo),
+    .head_loaded    (head_loaded_q),
+    .own_shown      (own_shown),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),
     .desc_pop       (evb_l1b_desc_pop)
