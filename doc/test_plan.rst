@@ -683,6 +683,9 @@ the outcome that its case was built for.
    * - ``calibration_resync``
      - a resync between a firing and its calibration crossing in the middle of a step, and an ECR
        likewise, with 25% backpressure, leaving the schedule and the pending crossing unchanged
+   * - ``calibration_resync_cut``
+     - a strobe with resync and L1A at phase 1 of a calibration crossing whose own strobe carries no
+       L1A, so the L1A is a physics event of the new crossing and the pulse is missed
 
 The points are taken at the top-level ports, on the event stream, the test-pulse port, the fast
 commands and the register reads.

@@ -30,4 +30,5 @@ TESTS += [
     top("calibration_busy", "refused_while_busy"),
     top("calibration_fifo_full", "lost_with_full_fifo"),
     top("calibration_resync", "resync_mid_step"),
+    top("calibration_resync_cut", "resync_cuts_calibration_crossing"),
 ]

@@ -244,3 +244,43 @@ async def resync_mid_step(dut):
                      CAL_STATUS__DONE=1, IRQ_STATUS__CAL_DONE=1)
     report(expect.failures)
 
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def resync_cuts_calibration_crossing(dut):
+    """A strobe with resync and L1A at phase 1 of the last calibration crossing, whose own strobe
+    carries no L1A: the resync begins a new crossing, so its L1A is a physics event and the pulse is
+    missed."""
+    steps = [Step(0x300, 2, 0x0000_0300)]
+    case = Case(CalSetup(steps, fire_bunch=FIRE_BUNCH, delay=DELAY), withheld=(1,))
+    marks = {}
+
+    def cut(plan, rng):
+        target = case.pulses[1].calibration
+        plan.add(target + 1, RESYNC | L1A)
+        case.quiet = ((target - 24, target + 4),)
+        # every strobe from the resync on moves with the new phase 0, one cycle after the cut start
+        regular = plan.strobes
+        start = plan.cycle(target)
+        marks["resync"] = start + 1
+
+        def strobes():
+            return {cycle + 1 - XING if cycle > start else cycle: command
+                    for cycle, command in regular().items()}
+
+        plan.strobes = strobes
+
+    case.extra = cut
+    run, model, expect = await play(dut, case, salt=311, crossings=420)
+    events = calibration_events(model)
+    expect.that(kinds_of(events) == ["normal"], f"calibration events {kinds_of(events)}")
+    resync = [e for e in model.events if e.cycle == marks["resync"]]
+    expect.that(len(resync) == 1, f"{len(resync)} L1As in the resync strobe")
+    for event in resync:
+        seen = event.observed
+        expect.that(event.calibration is None, f"{event.name} marked as a calibration event")
+        expect.that(seen is not None and seen.kind == NORMAL and not seen.status & CALIBRATION_BIT,
+                    f"{event.name}: not a normal physics fragment")
+    expect.registers(run, CAL_COUNT_A__FIRED=2, CAL_COUNT_A__READ_OUT=1, CAL_COUNT_B__MISSED=1,
+                     CAL_COUNT_B__REFUSED=0, CAL_STATUS__DONE=1)
+    report(expect.failures)
