@@ -363,4 +363,4 @@ The landed calibration sequencer was read again with its layouts and its closure
    * - The calibration mark left gt_cal one AND-OR gate after ``xing_start`` of the timing broadcast, so in a chip its path would cross gt_tcd, gt_cal and gt_l1b in one cycle, and the port check did not follow it.
      - medium
      - gt_cal sends the calibration crossing from registers (``begins``, ``open`` and the record word), and gt_l1b picks the mark with its own ``xing_start``. gt_cal keeps the decision, and a checker bound to gt_top asserts that it and gt_l1b agree in every calibration crossing. The port check follows every input of a unit with a launching latency that another unit drives, this one included.
-     - ``cal``, ``l1b_smoke``, every ``calibration_*`` and ``readout_resync*`` test against the model with ``gt_top_cal_chk``, the proof ``cal_record``, the port check of ``make pnr``
+     - ``calibration_resync_cut`` (a resync strobe with an L1A at phase 1 of a calibration crossing), ``cal``, ``l1b_smoke``, every ``calibration_*`` and ``readout_resync*`` test against the model with ``gt_top_cal_chk``, the proof ``cal_record``, the port check of ``make pnr``
