@@ -100,9 +100,7 @@ TESTS += [
 # runs of two-beat fragments under no backpressure: flushed at a resync, and empty behind a timed-out event
 TESTS += [
     top("readout_back_to_back_flushed", "test_back_to_back", public=["gt_readout_tb"],
-        env=dict(ENV, COCOTB_TEST_FILTER="flushed_run"),
-        known_issue="the next descriptor shows late, so flushed fragments leave every 4 cycles"),
+        env=dict(ENV, COCOTB_TEST_FILTER="flushed_run")),
     top("readout_back_to_back_empty", "test_back_to_back", public=["gt_readout_tb"],
-        env=dict(ENV, COCOTB_TEST_FILTER="empty_run"),
-        known_issue="the next descriptor shows late, so queued empty fragments leave every 5 cycles"),
+        env=dict(ENV, COCOTB_TEST_FILTER="empty_run")),
 ]
