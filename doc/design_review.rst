@@ -364,3 +364,53 @@ The landed calibration sequencer was read again with its layouts and its closure
      - medium
      - gt_cal sends the calibration crossing from registers (``begins``, ``open`` and the record word), and gt_l1b picks the mark with its own ``xing_start``. gt_cal keeps the decision, and a checker bound to gt_top asserts that it and gt_l1b agree in every calibration crossing. The port check follows every input of a unit with a launching latency that another unit drives, this one included.
      - ``calibration_resync_cut`` (a resync strobe with an L1A at phase 1 of a calibration crossing), ``cal``, ``l1b_smoke``, every ``calibration_*`` and ``readout_resync*`` test against the model with ``gt_top_cal_chk``, the proof ``cal_record``, the port check of ``make pnr``
+   * - The registered descriptor dropped its valid for the cycle after every pop, and the output handler waited for the next one, so flushed fragments left every four cycles and empty ones every five instead of every two, and the first fragment after a resync from FULL came at 47.1 crossings.
+     - medium
+     - gt_l1b forms the head after the pop from the run queue's next run and an L1A FIFO entry read ahead, so its output register shows the next descriptor in the cycle after a pop, and the output handler sends a header in the cycle it takes a descriptor.
+     - ``readout_back_to_back_flushed``, ``readout_back_to_back_empty``, ``readout_resync``, the proofs ``l1b_order``, ``l1b_classes`` and ``evb_out``, ``make model``
+   * - With a histogram window that ends at the last bunch of the orbit, auto-align staged its delays 14 cycles after the capture that ends the run, after the apply of the next BC0, so they acted an orbit late. With the window ending at the bunch before it, ``APPLIED`` was set on time while the delays still acted an orbit late.
+     - medium
+     - The window index takes one stage, so the delays are staged eight cycles after the ending capture. Delays staged after the apply of the BC0 that follows the run are loaded into the active copies with the staging write, and ``APPLIED`` is set with ``DONE``.
+     - ``trigger_hist_apply_last_bunch``, ``trigger_hist_apply_bunch_before_last``, ``trigger_hist_apply_across_bc0``, ``trigger_hist_apply_ends_at_bc0``, ``bxa_hist``, the calibration mask runs ``calibration_cases_hist_mask_on`` and ``_off`` with a window that ends at the last bunch
+   * - Mutant m31 was waived, because the runner of the mutant proofs ran equivalence configurations only, although ``make formal`` proved the mutant equal to the product.
+     - low
+     - The proof of m31 is a miter with prove and search tasks like the other SymbiYosys miters of ``make mutant-proofs``, and m31 is listed as proved.
+     - ``make mutant-proofs``
+   * - The proof that every L1A gives one descriptor in order was bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue, so the lost-event path was proved only by the Murphi models and simulation.
+     - medium
+     - The L1A FIFO and the run queue depths are parameters, and the order proof runs at small depths that its bound reaches, with covers of a full FIFO, a lost L1A and a full run queue.
+     - ``l1b_order`` and its cover run in ``make formal``
+
+Missing transverse energy
+-------------------------
+
+The plan of the transverse-energy sums was reviewed against the requirements and the released specification before its RTL was written. The reviewer found the arithmetic widths, the spare bits of the candidate part, the L1A FIFO width and the pipeline window sound. Each case below held for the first plan and was fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With ``CX[5]`` 1,024, shift 10 and ``Et`` 4,000 on tower 5, word 1 of the candidate block becomes non-zero where the released layout has zero, and nothing in the fragment says so. Zero words look the same whether the sums are off or zero.
+     - medium
+     - ``MET_CFG.ENABLE`` (reset 0) turns the sums on. The enable bit is stored with the sums, sent on lane 2 and marked by header status bit 13. Block positions and lengths do not change, so the format version stays.
+     - ``readout_met_enable``, ``readout_met_sums``, ``trigger_met`` (enable cleared and set mid-run)
+   * - With shift 10 and one tower 3 above ``MET_MIN``, ``CX`` -100 gives -1 and ``CX`` 100 gives 0, so a floor biases every component of every tile by half a step.
+     - medium
+     - The sums are rounded to nearest by adding half a step before the shift.
+     - ``trigger_met`` (exact half steps, positive and negative), ``met_unit``
+   * - On a 64-crossing orbit the 33 words of a geometry take about 100 cycles to write, so a BC0 inside the burst applies half of them for a whole orbit. The FIR taps, strip map, compression table and thresholds have the same exposure.
+     - medium
+     - ``CTRL.SHADOW_HOLD``: while it is set no BC0 applies a staged word, and the first BC0 after it is cleared applies every staged word together. It resets clear.
+     - ``trigger_met_hold`` (coefficients, taps and strip map), ``csr_hold``
+   * - A tile spanning 40 degrees of azimuth with a uniform ``Et`` of 1,000 gives about (22,200, 22,200), not the near-zero sums that the first test plan expected. Components cancel only across tiles.
+     - low
+     - Expected values come from the model. Cancellation is checked with one deposit under the coefficients of two opposite tile positions, whose sums must be negatives within one step.
+     - ``trigger_met`` (opposite positions)
+   * - At a latency of 100 an L1A in crossing 1,000 reads crossing 900, while the first readout check compared with the lane words of crossing 1,000 and took its values from the design. ``INJECT`` could flip only codeword 0 of the candidate part, and the sums are in codeword 2.
+     - low
+     - Readout expectations come from the model's record of the crossing that the L1A reads. ``INJECT.WORD`` selects the codeword of the candidate part.
+     - ``readout_met_sums`` (latency 100), ``readout_met_inject`` (single and double errors in codeword 2), ``l1b_smoke``
