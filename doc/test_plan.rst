@@ -891,11 +891,14 @@ builds whatever the sequencer's internal structure.
      - ``CMD.CAL_STOP`` four crossings after a firing: ``PENDING`` read after the stop, the pending
        L1A marked, no later firing and no ``DONE``
    * - ``hist_mask_on``, ``hist_mask_off``
-     - histogram run with auto-align, a window from bunch 64 and a 0x100 test pulse on links 12 to 15
-       two crossings before the end of a 12-crossing gap, with ``HIST_MASK`` over bunches 95 to 99 and
-       without it. With the mask the model gives the phases and delays of the same traffic without
-       pulses, and without it a phase two positions early and a delay of 2 on the pulsed links. ``HIST_PHASE``, ``HIST_STATUS``, ``HIST_NO_GAP``,
-       ``HIST_OUT_OF_RANGE`` and the staged and active ``LINK_DELAY`` words are read and compared
+     - two-orbit histogram run with auto-align over the whole orbit (window start 0), so that the
+       window ends at the last bunch, and a 0x100 test pulse on links 12 to 15 two crossings before the
+       end of a 12-crossing gap, with ``HIST_MASK`` over bunches 95 to 99 and without it. With the mask
+       the model gives the phases and delays of the same traffic without pulses, and without it a phase
+       two positions early and a delay of 2 on the pulsed links. The pulses end before the BC0 after
+       the run, which must apply the delays. ``HIST_PHASE``, ``HIST_STATUS``, ``HIST_NO_GAP``,
+       ``HIST_OUT_OF_RANGE`` and the staged and active ``LINK_DELAY`` words are read two crossings
+       after that BC0 and compared with the model
    * - ``resync_l1a``
      - a resync with an L1A four crossings after a firing, which is physics event 0 while the calibration
        crossing is pending, and a resync in a later calibration crossing, whose L1A is event 0 and is

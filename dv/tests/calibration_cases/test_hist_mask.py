@@ -1,9 +1,9 @@
 import cocotb
 
-from bench import PULSE_OFFSET, Case, CalSetup, Step, arm, score, stop
+from bench import PULSE_OFFSET, Case, CalSetup, Step, arm, plan_index, score, stop
 from cases import GapTraffic, central_pulses, conclude, planned_run, read_at, write_at
 from gt_model.config import DirectConfig, direct_writes
-from gt_model.regs import ACTIVE_OFFSET, REGS
+from gt_model.regs import REGS
 from gt_model.trigger import TriggerModel
 from harness import Setup, run_seed
 from trigger_env import read_checks
@@ -17,12 +17,16 @@ GAP = 12
 FIRE_BUNCH = GAP_END - 3
 PULSED = 0x0000_F000
 MASK = dict(START=GAP_END - 5, LENGTH=5)
-# The window ends mid-orbit, so that the result is staged well before the BC0 that applies it.
-WINDOW_START = 64
-PHASE = (GAP_END - WINDOW_START) % ORBIT
+# the window is the whole orbit, so the run of orbits 3 and 4 ends at the last bunch and its delays
+# apply at the BC0 of orbit 5
+WINDOW_START = 0
+PHASE = GAP_END
 HIST_START = 2 * ORBIT + 4
-READ = 6 * ORBIT + 20
-CROSSINGS = 7 * ORBIT
+APPLY = 5 * ORBIT
+# read two crossings after that BC0, clear of the delays loaded up to nine cycles after the apply and
+# an orbit ahead of the next BC0, which would apply them too.
+READ = APPLY + 2
+CROSSINGS = 6 * ORBIT
 HIST = DirectConfig(hist_auto_align=True, hist_orbits=2, hist_window_start=WINDOW_START, hist_gap_len=8,
                     hist_near_empty=0, hist_occ_level=16)
 RESULTS = [("HIST_STATUS", 0)] + [("HIST_PHASE", i) for i in range(8)] + [("HIST_NO_GAP", 0), ("HIST_OUT_OF_RANGE", 0)]
@@ -40,7 +44,7 @@ async def hist_run(dut, masked, salt):
     case = Case(CalSetup([Step(0x100, 1, PULSED)], loop=True, fire_bunch=FIRE_BUNCH, delay=DELAY))
     # the pulses end before the BC0 that applies the delays, which move the pulse on the links that
     # the run without the mask misaligns
-    pulses = central_pulses(case, ORBIT, 6 * ORBIT - DELAY - 8)
+    pulses = central_pulses(case, ORBIT, APPLY - DELAY - 8)
     marks = {}
 
     def trigger(plan):
@@ -54,13 +58,13 @@ async def hist_run(dut, masked, salt):
     await env.write_reg("HIST_MASK", ENABLE=int(masked), **MASK)
     await arm(run)
     await write_at(run, HIST_START, "CMD", HIST_START=1)
+    # the looped sequence ends with its last crossing pending, before the delays apply
+    await stop(run, pulses[-1].fire + 4)
     reads = []
     for name, index in RESULTS + [("LINK_DELAY", i) for i in range(4)]:
         reads.append(await read_at(run, READ, name, index))
     for index in range(4):
-        reads.append(await env.access(False, REGS.address("LINK_DELAY", index) | ACTIVE_OFFSET))
-    # the looped sequence ends before the modelled cycles do, with its last crossing pending
-    await stop(run, pulses[-1].fire + 4)
+        reads.append(await read_at(run, READ, "LINK_DELAY", index, active=True))
     model, failures = await score(run)
 
     # the same stimulus without the pulses and with the mask disabled
@@ -76,6 +80,10 @@ async def hist_run(dut, masked, salt):
     failures += read_failures
     failures += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value" for a in unscored]
     histogram = run.trigger.histogram
+    applied = [cycle for cycle, what, *rest in histogram.log if what == "applied"]
+    if len(applied) != 1 or plan_index(run.plan, applied[0]) != APPLY or applied[0] >= reads[0].cycle:
+        failures.append(f"model applies the delays in cycles {applied}, expected once in crossing {APPLY} "
+                        f"(from cycle {run.plan.cycle(APPLY)}) before the read in cycle {reads[0].cycle}")
     phases = [b for r in reads[1:9] for b in r.read_data.to_bytes(4, "little")]
     run.log.info("phases seen %s, model %s, without pulses %s; delays model %s, without pulses %s",
                  phases, histogram.phases, reference.phases, histogram.result_delays, reference.result_delays)
