@@ -5,6 +5,7 @@ from collections import Counter, deque
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from packing import pack
 from rin_ref import (CHANNELS, ERROR, FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, MISSING,
                      OK, SLOTS, TIME_FLAG, TIME_OFF, TIME_SUPPRESS, TIMEOUT, RinRef, TimeSettings,
                      packet)
@@ -36,7 +37,8 @@ def bcast_value(slot, event, bunch, flags, mode, normal, minimal, timing=None):
 
 
 def inject_value(target, link, bit_a, bit_b):
-    return (target << 19) | (link << 14) | (bit_a << 7) | bit_b
+    # the codeword select, lowest, concerns the latency buffer only and stays 0
+    return pack([(target, 3), (link, 5), (bit_a, 7), (bit_b, 7), (0, 2)])
 
 
 PULSE = (0, 0.3, 1.0, 0.7, 0.4, 0.2, 0, 0)
