@@ -7,12 +7,10 @@ import cocotb
 
 from evb_ref import (BUILDERS, TIME_FLAG, TIME_OFF, TIME_SUPPRESS, TIME_SUPPRESS_ALT,
                      random_event)
+from packing import DESC
 from test_evb_smoke import Bench, filter_config
 
 NORMAL, EMPTY, REJECTED, LOST, FLUSHED = range(5)
-RECORD_W = 707
-CAL_W = 24
-EVENT_LSB = RECORD_W + CAL_W + 3 + 32 + 12
 TRIGGER_BEATS = 4
 FLAG_BEATS = 2
 VERSION = 1
@@ -27,7 +25,7 @@ def words_beat(words):
 
 def descriptor(kind, number, bunch, orbit, slot):
     """gt_frag_desc_t with an all-zero trigger record."""
-    return ((((kind << 24 | number) << 12 | bunch) << 32 | orbit) << 3 | slot) << (CAL_W + RECORD_W)
+    return DESC.pack(event_type=kind, event_number=number, bunch=bunch, orbit=orbit, slot=slot)
 
 
 def fragment(kind, number, bunch, orbit, decision=None, blocks=(), timing=False):
@@ -117,7 +115,7 @@ class FullBench(Bench):
         """A fragment in transmission may end cut, every pending event becomes flushed."""
         self.truncating = self.open
         in_flight = [self.fragments[0]] if self.open else []
-        numbers = [(desc >> EVENT_LSB) & 0xFFFFFF for desc in self.descriptors]
+        numbers = [DESC.unpack(desc)["event_number"] for desc in self.descriptors]
         self.descriptors = deque(descriptor(FLUSHED, n, 0, 0, 0) for n in numbers)
         self.fragments = deque(in_flight + [fragment(FLUSHED, n, 0, 0) for n in numbers])
         self.resync_due = False
