@@ -1,5 +1,6 @@
 from dataclasses import dataclass, replace
 
+from .met import MetSettings, coefficient_field
 from .regs import REGS, ACTIVE_OFFSET
 
 NUM_LINKS = 32
@@ -45,6 +46,15 @@ class TriggerConfig:
     clu_seed: int = 256
     clu_shift: int = 8
     clu_iso_frac: int = 26
+    met_enable: bool = False
+    met_min: int = 0
+    met_shift: int = 10
+    met_coef_x: tuple = (0,) * NUM_TOWERS
+    met_coef_y: tuple = (0,) * NUM_TOWERS
+
+    @property
+    def met(self):
+        return MetSettings(self.met_enable, self.met_min, self.met_shift, self.met_coef_x, self.met_coef_y)
 
     @property
     def orbit_length(self):
@@ -114,6 +124,13 @@ def trigger_writes(config, base=None):
         put("CLU_SEED", VALUE=config.clu_seed)
     if base is None or (config.clu_shift, config.clu_iso_frac) != (base.clu_shift, base.clu_iso_frac):
         put("CLU_CFG", SHIFT=config.clu_shift, ISO_FRAC=config.clu_iso_frac)
+    met = (config.met_enable, config.met_min, config.met_shift)
+    if base is None or met != (base.met_enable, base.met_min, base.met_shift):
+        put("MET_CFG", ENABLE=int(config.met_enable), MIN=config.met_min, SHIFT=config.met_shift)
+    for tower in range(NUM_TOWERS):
+        pair = (config.met_coef_x[tower], config.met_coef_y[tower])
+        if base is None or pair != (base.met_coef_x[tower], base.met_coef_y[tower]):
+            put("MET_COEF", tower, CX=coefficient_field(pair[0]), CY=coefficient_field(pair[1]))
     return writes
 
 
@@ -152,6 +169,8 @@ def trigger_from_words(word):
     timing = get("TIMING_CFG")
     tpg = get("TPG_CFG")
     cluster = get("CLU_CFG")
+    met = get("MET_CFG")
+    coefs = [get("MET_COEF", t) for t in range(NUM_TOWERS)]
     delays = []
     for index in range(4):
         value = word("LINK_DELAY", index)
@@ -184,6 +203,11 @@ def trigger_from_words(word):
         clu_seed=get("CLU_SEED")["VALUE"],
         clu_shift=cluster["SHIFT"],
         clu_iso_frac=cluster["ISO_FRAC"],
+        met_enable=bool(met["ENABLE"]),
+        met_min=met["MIN"],
+        met_shift=met["SHIFT"],
+        met_coef_x=tuple(signed(c["CX"], 12) for c in coefs),
+        met_coef_y=tuple(signed(c["CY"], 12) for c in coefs),
     )
 
 
@@ -234,6 +258,9 @@ class RegisterFile:
             self.staging[address] = (self.staging[address] & ~mask) | (value & mask)
             self._direct = None
         return True
+
+    def held(self):
+        return bool(REGS["CTRL"].decode(self.staging[REGS.address("CTRL")])["SHADOW_HOLD"])
 
     def apply(self):
         for address in self.active:

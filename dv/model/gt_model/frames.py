@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
 from .crc import crc16_update, crc16_words, CRC16_INIT
+from .met import unpack_sum_word
 
 NUM_TOWERS = 32
 NUM_LINKS = 32
@@ -126,12 +127,13 @@ def unpack_output_frame(lanes):
     )
 
 
-def pack_cluster_lane(bunch, bc0_tag, count, positions):
-    """Lane 2 words from the candidate count and the eight 16-bit positions."""
+def pack_cluster_lane(bunch, bc0_tag, count, positions, sum_words=(0, 0)):
+    """Lane 2 words from the candidate count, the eight 16-bit positions and the two sum words."""
     lane = [0] * 8
     lane[0] = (int(bool(bc0_tag)) << 31) | ((bunch & BUNCH_MASK) << 19) | (count & 0xF)
     for word in range(4):
         lane[1 + word] = (positions[2 * word] & 0xFFFF) | ((positions[2 * word + 1] & 0xFFFF) << 16)
+    lane[5], lane[6] = (w & 0xFFFFFFFF for w in sum_words)
     lane[7] = lane_crc(lane)
     return lane
 
@@ -148,6 +150,8 @@ def unpack_cluster_lane(lane):
             dict(tower=p >> 11, fine_grain=(p >> 10) & 1, isolation=(p >> 9) & 1, error=(p >> 8) & 1, energy=p & 0xFF)
             for p in positions
         ],
+        met_x=unpack_sum_word(lane[5]),
+        met_y=unpack_sum_word(lane[6]),
         crc_ok=lane_crc(lane) == (lane[7] & 0xFFFF),
-        reserved=[(lane[0] >> 4) & 0x7FFF, lane[5], lane[6], lane[7] >> 16],
+        reserved=[(lane[0] >> 4) & 0x7FFF, (lane[5] >> 24) & 0x1F, (lane[6] >> 24) & 0x1F, lane[7] >> 16],
     )

@@ -42,6 +42,8 @@ class RegisterTimeline:
             elif kind == "apply":
                 if any(a <= c <= r + 2 for a, r in released.items()):
                     continue
+                if REGS["CTRL"].decode(staging[REGS.address("CTRL")])["SHADOW_HOLD"]:
+                    continue
                 for address in active:
                     active[address] = staging[address]
             else:

@@ -6,6 +6,7 @@ from .cluster import find_clusters
 from .config import RegisterFile
 from .frames import UNLOCKED_RECORD, OutputFrame, pack_cluster_lane, pack_output_frame
 from .lrx import RECORD_DELAY, LinkReceiver
+from .met import transverse_sums
 from .regs import ACTIVE_OFFSET, REGS
 from .timing import BC0, CYCLES_PER_XING, Timing
 from .tpg import PrimitiveGenerator, classes, halo_out, total_energy, CLASS_HIGH
@@ -61,6 +62,7 @@ class ExpectedFrame:
     towers: object = None
     clusters: object = None
     config: object = None
+    met: object = None
 
 
 @dataclass
@@ -244,9 +246,12 @@ class TriggerModel:
 
     def _cycle(self, cycle, stimulus):
         self._logic(cycle, stimulus)
-        # the active copies load at the end of the cycle after the strobe, before that cycle's writes
+        # the active copies load at the end of the cycle after the strobe, before that cycle's writes,
+        # unless the shadow hold is set, which leaves every staged word for a later BC0
         if self.apply_at == cycle:
             self.apply_at = None
+            if self.regs.held():
+                return
             self.regs.apply()
             if self.delays_applied_pending:
                 self.delays_applied_pending = False
@@ -316,7 +321,8 @@ class TriggerModel:
 
         bunch = (crossing.bunch - active.bx_offset) % active.orbit_length
         if bunch == self.switch_offset % active.orbit_length:
-            self.in_use = self.regs.trigger("staging") if self.apply_at is not None else active
+            pending = self.apply_at is not None and not self.regs.held()
+            self.in_use = self.regs.trigger("staging") if pending else active
         config = self.in_use
         aligned = self.alignment.capture(cycle, crossing, records, config.with_changes(
             orbit_len=active.orbit_len, bx_offset=active.bx_offset))
@@ -340,7 +346,8 @@ class TriggerModel:
         )
         clusters = find_clusters(towers.et, towers.tower_error, towers.fine_grain, config)
         lanes = pack_output_frame(frame)
-        lanes.append(pack_cluster_lane(aligned.bunch, aligned.bc0_tag, clusters.count, clusters.words))
+        met = transverse_sums(towers.et, towers.tower_error, config.met)
+        lanes.append(pack_cluster_lane(aligned.bunch, aligned.bc0_tag, clusters.count, clusters.words, met.words))
         tower_classes = classes(towers.et, config)
         high_interest = [c == CLASS_HIGH or e for c, e in zip(tower_classes, towers.tower_error)]
         self.frames.append(
@@ -360,6 +367,7 @@ class TriggerModel:
                 towers=towers,
                 clusters=clusters,
                 config=config,
+                met=met,
             )
         )
 

@@ -16,6 +16,7 @@ from gt_model.frames import (
     unpack_output_frame,
 )
 from gt_model.lrx import LinkReceiver
+from gt_model.met import MetSettings, sum_word, transverse_sums, unpack_sum_word
 from gt_model.timing import BC0, RESYNC, Timing
 from gt_model.tpg import PrimitiveGenerator, compress
 
@@ -291,11 +292,145 @@ async def cluster_lane_packing(dut):
         count = rng.randint(0, 8)
         positions = [rng.getrandbits(16) for _ in range(count)] + [0] * (8 - count)
         bunch, bc0_tag = rng.getrandbits(12), rng.random() < 0.5
-        lane = pack_cluster_lane(bunch, bc0_tag, count, positions)
+        sums = [rng.getrandbits(3) << 29 | rng.getrandbits(24) for _ in range(2)]
+        lane = pack_cluster_lane(bunch, bc0_tag, count, positions, sums)
         crc = crc16_bits(lane[:7], 32)
         assert crc16_bitwise(crc, lane[7] >> 16, 16) == lane[7] & 0xFFFF
-        assert lane[0] == (bc0_tag << 31) | (bunch << 19) | count and lane[5] == lane[6] == 0
+        assert lane[0] == (bc0_tag << 31) | (bunch << 19) | count and lane[5:7] == sums
         fields = unpack_cluster_lane(lane)
         assert [c["tower"] << 11 | c["fine_grain"] << 10 | c["isolation"] << 9 | c["error"] << 8 | c["energy"]
                 for c in fields["candidates"]] == positions
         assert fields["crc_ok"] and fields["count"] == count and not any(fields["reserved"])
+        assert pack_cluster_lane(bunch, bc0_tag, count, positions)[5:7] == [0, 0]
+
+
+def reference_met(et, error, enable, min_et, shift, coef_x, coef_y):
+    """The sums on whole arrays with numpy integers: (EX, EY, sat_x, sat_y, error)."""
+    if not enable:
+        return 0, 0, False, False, False
+    et = np.array(et, dtype=np.int64)
+    coefs = np.array([coef_x, coef_y], dtype=np.int64)
+    part = et > min_et
+    full = (coefs * np.where(part, et, 0)).sum(axis=1)
+    # floor of (full / 2**shift + 1/2) rounds to nearest with halves up
+    value = np.floor_divide(2 * full + (1 << shift), 1 << (shift + 1)) if shift else full
+    clamped = np.clip(value, -(1 << 23), (1 << 23) - 1)
+    saturated = (clamped != value) | ((coefs != 0) & part & (et == 65535)).any(axis=1)
+    in_error = bool((np.array(error, dtype=bool) & (coefs != 0).any(axis=0)).any())
+    return int(clamped[0]), int(clamped[1]), bool(saturated[0]), bool(saturated[1]), in_error
+
+
+def met_case(et, coef_x, coef_y, shift=10, min_et=0, error=None, enable=True):
+    error = error or [False] * 32
+    settings = MetSettings(enable, min_et, shift, tuple(coef_x), tuple(coef_y))
+    sums = transverse_sums(et, error, settings)
+    want = reference_met(et, error, enable, min_et, shift, coef_x, coef_y)
+    got = (sums.ex, sums.ey, sums.saturated_x, sums.saturated_y, sums.error)
+    assert got == want, f"Et {et} CX {coef_x} CY {coef_y} shift {shift}: model {got} arrays {want}"
+    return sums
+
+
+def one_tower(tower, et, cx, cy=0):
+    ets, xs, ys = [0] * 32, [0] * 32, [0] * 32
+    ets[tower], xs[tower], ys[tower] = et, cx, cy
+    return ets, xs, ys
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def met_directed_values(dut):
+    # one tower, unit and extreme coefficients
+    for cx, ex in ((1024, 4000), (-1024, -4000), (-2048, -8000), (2047, 7996)):
+        sums = met_case(*one_tower(5, 4000, cx, cx))
+        assert (sums.ex, sums.ey, sums.full_x) == (ex, ex, cx * 4000), sums
+        assert not (sums.saturated_x or sums.saturated_y or sums.error) and sums.enable
+
+    # halves round up, towards positive values
+    for et, cx, ex in ((1, 512, 1), (1, -512, 0), (3, 512, 2), (3, -512, -1), (3, 100, 0), (3, -100, 0),
+                       (5, 1536, 8), (5, -1536, -7)):
+        assert met_case(*one_tower(9, et, cx)).ex == ex, (et, cx)
+    assert met_case(*one_tower(9, 3, -1, 0), shift=1).ex == -1, "shift 1 half step"
+    assert met_case(*one_tower(9, 3, 1, 0), shift=1).ex == 2, "shift 1 half step"
+    assert met_case(*one_tower(9, 3, -1, 0), shift=0).ex == -3, "no rounding at shift 0"
+
+    # every tower saturated with the largest coefficients
+    full = [65535] * 32
+    sums = met_case(full, [2047] * 32, [-2048] * 32, shift=0)
+    assert (sums.ex, sums.ey) == ((1 << 23) - 1, -(1 << 23)) and sums.saturated_x and sums.saturated_y
+    sums = met_case(full, [2047] * 32, [-2048] * 32, shift=10)
+    assert (sums.ex, sums.ey) == (4192192, -4194240) and sums.saturated_x and sums.saturated_y
+    assert (sums.full_x, sums.full_y) == (32 * 2047 * 65535, -32 * 2048 * 65535)
+    sums = met_case(full, [2047] * 32, [0] * 32, shift=10)
+    assert sums.saturated_x and not sums.saturated_y, "a zero coefficient never saturates"
+
+    # the tile threshold is strict
+    assert met_case(*one_tower(20, 100, 1024, 1024), shift=0, min_et=100).ex == 0
+    sums = met_case(*one_tower(20, 101, 1024, -1024), shift=0, min_et=100)
+    assert (sums.ex, sums.ey) == (103424, -103424)
+
+    # error bit from towers with a coefficient, at any Et
+    error = [False] * 32
+    error[7] = True
+    assert not met_case(*one_tower(7, 5000, 0, 0), error=error).error
+    assert met_case(*one_tower(7, 0, 0, 3), error=error).error
+    assert met_case(*one_tower(7, 0, -1, 0), error=error, min_et=1000).error
+
+    # disabled gives zero words whatever the inputs
+    sums = met_case(full, [2047] * 32, [-2048] * 32, shift=0, error=[True] * 32, enable=False)
+    assert sums.words == (0, 0)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def met_word_packing(dut):
+    assert sum_word(True, False, True, -1) == 0xA0FFFFFF
+    assert sum_word(True, True, False, (1 << 23) - 1) == 0xC07FFFFF
+    assert sum_word(False, False, False, -(1 << 23)) == 0x00800000
+    rng = random.Random(16)
+    for _ in range(200):
+        fields = [rng.random() < 0.5 for _ in range(3)]
+        value = rng.randint(-(1 << 23), (1 << 23) - 1)
+        got = unpack_sum_word(sum_word(*fields, value))
+        assert (got["enable"], got["error"], got["saturated"], got["value"]) == (*fields, value)
+        assert got["reserved"] == 0
+
+
+def tile_coefficients(phi0, span=np.radians(40.0), scale=1024):
+    """cos and sin of each column's centre azimuth, columns across the span."""
+    column = np.arange(32) % 8
+    phi = phi0 + (column + 0.5) * span / 8
+    return (tuple(int(v) for v in np.clip(np.rint(scale * np.cos(phi)), -2048, 2047)),
+            tuple(int(v) for v in np.clip(np.rint(scale * np.sin(phi)), -2048, 2047)))
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def met_matches_arrays(dut):
+    """The tower loop against numpy sums over random tiles, settings and opposite tile positions."""
+    rng = np.random.default_rng(17)
+    seen = set()
+    for trial in range(4000):
+        levels = rng.choice([8, 4000, 65536])
+        et = rng.integers(0, levels, 32)
+        et[rng.random(32) < 0.3] = 0
+        if trial % 5 == 0:
+            et[rng.random(32) < 0.3] = 65535
+        coef_x = rng.integers(-2048, 2048, 32)
+        coef_y = rng.integers(-2048, 2048, 32)
+        if trial % 3 == 0:
+            coef_x[rng.random(32) < 0.5] = 0
+            coef_y[rng.random(32) < 0.5] = 0
+        if trial % 11 == 0:
+            coef_x[:] = rng.choice([-2048, 2047])
+        shift = int(rng.integers(0, 16))
+        min_et = int(rng.choice([0, rng.integers(0, levels), 65535]))
+        error = list(rng.random(32) < 0.1)
+        sums = met_case([int(e) for e in et], [int(c) for c in coef_x], [int(c) for c in coef_y], shift, min_et,
+                        error, enable=trial % 13 != 0)
+        seen.add((sums.saturated_x, sums.error, sums.ex < 0))
+    assert len(seen) == 8, f"bit combinations {sorted(seen)}"
+
+    for trial in range(300):
+        phi0 = rng.uniform(0, 2 * np.pi)
+        et = [int(e) for e in rng.integers(0, 20000, 32)]
+        shift = int(rng.integers(0, 16))
+        here = met_case(et, *tile_coefficients(phi0), shift=shift)
+        there = met_case(et, *tile_coefficients(phi0 + np.pi), shift=shift)
+        assert abs(here.ex + there.ex) <= 1 and abs(here.ey + there.ey) <= 1, (phi0, here, there)
