@@ -19,6 +19,7 @@ from gt_model.lrx import LinkReceiver
 from gt_model.met import MetSettings, sum_word, transverse_sums, unpack_sum_word
 from gt_model.timing import BC0, RESYNC, Timing
 from gt_model.tpg import PrimitiveGenerator, compress
+from met_reference import FAULTS as MET_FAULTS, reference_met
 
 NUM_SLOTS = 160
 
@@ -304,22 +305,6 @@ async def cluster_lane_packing(dut):
         assert pack_cluster_lane(bunch, bc0_tag, count, positions)[5:7] == [0, 0]
 
 
-def reference_met(et, error, enable, min_et, shift, coef_x, coef_y):
-    """The sums on whole arrays with numpy integers: (EX, EY, sat_x, sat_y, error)."""
-    if not enable:
-        return 0, 0, False, False, False
-    et = np.array(et, dtype=np.int64)
-    coefs = np.array([coef_x, coef_y], dtype=np.int64)
-    part = et > min_et
-    full = (coefs * np.where(part, et, 0)).sum(axis=1)
-    # floor of (full / 2**shift + 1/2) rounds to nearest with halves up
-    value = np.floor_divide(2 * full + (1 << shift), 1 << (shift + 1)) if shift else full
-    clamped = np.clip(value, -(1 << 23), (1 << 23) - 1)
-    saturated = (clamped != value) | ((coefs != 0) & part & (et == 65535)).any(axis=1)
-    in_error = bool((np.array(error, dtype=bool) & (coefs != 0).any(axis=0)).any())
-    return int(clamped[0]), int(clamped[1]), bool(saturated[0]), bool(saturated[1]), in_error
-
-
 def met_case(et, coef_x, coef_y, shift=10, min_et=0, error=None, enable=True):
     error = error or [False] * 32
     settings = MetSettings(enable, min_et, shift, tuple(coef_x), tuple(coef_y))
@@ -406,6 +391,7 @@ async def met_matches_arrays(dut):
     """The tower loop against numpy sums over random tiles, settings and opposite tile positions."""
     rng = np.random.default_rng(17)
     seen = set()
+    hits = {fault: 0 for fault in MET_FAULTS}
     for trial in range(4000):
         levels = rng.choice([8, 4000, 65536])
         et = rng.integers(0, levels, 32)
@@ -422,10 +408,15 @@ async def met_matches_arrays(dut):
         shift = int(rng.integers(0, 16))
         min_et = int(rng.choice([0, rng.integers(0, levels), 65535]))
         error = list(rng.random(32) < 0.1)
-        sums = met_case([int(e) for e in et], [int(c) for c in coef_x], [int(c) for c in coef_y], shift, min_et,
-                        error, enable=trial % 13 != 0)
+        case = ([int(e) for e in et], error, trial % 13 != 0, min_et, shift, [int(c) for c in coef_x],
+                [int(c) for c in coef_y])
+        sums = met_case(case[0], case[5], case[6], shift, min_et, error, enable=case[2])
         seen.add((sums.saturated_x, sums.error, sums.ex < 0))
+        got = (sums.ex, sums.ey, sums.saturated_x, sums.saturated_y, sums.error)
+        for fault in MET_FAULTS:
+            hits[fault] += reference_met(*case, fault=fault) != got
     assert len(seen) == 8, f"bit combinations {sorted(seen)}"
+    assert all(hits.values()), f"misreadings the model never tells apart: {hits}"
 
     for trial in range(300):
         phi0 = rng.uniform(0, 2 * np.pi)
