@@ -53,6 +53,14 @@ TESTS += [
     dict(name="trigger_parity_copy", toplevel="gt_trigger_tb", filelists=TOP, module="test_parity_copy",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3]),
 ]
+TESTS += [
+    dict(name="trigger_met", toplevel="gt_trigger_tb", filelists=TOP, module="test_met",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
+    dict(name="trigger_met_hold", toplevel="gt_trigger_tb", filelists=TOP, module="test_met_hold",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),
+    dict(name="trigger_met_random", toplevel="gt_trigger_tb", filelists=TOP, module="test_met_random",
+         env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2, 3, 4, 5]),
+]
 
 # the tests drive and read only the bench's own signals, so Verilator exposes no other module
 for entry in TESTS:
