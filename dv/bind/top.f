@@ -1,2 +1,3 @@
 top/gt_top_cov.sv
 top/gt_top_cal_cov.sv
+top/gt_top_met_cov.sv
