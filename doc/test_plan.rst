@@ -233,6 +233,76 @@ the L1A's own crossing before it is written.
      - ``gt_clu_cov.c_settings_change_at_bc0``
      - ``trigger_cluster``, ``trigger_cluster_random``, ``trigger_config``
 
+Transverse-energy sums
+----------------------
+
+The directed cases of ``trigger_met`` are built from exact tower ``Et`` as in the cluster cases, and
+each also checks the model's sums against values worked by hand. The shadow hold is tested in
+``trigger_met_hold``, which checks on every crossing that the old or the new settings are used whole,
+and that half a geometry and a design that ignored the hold would both have changed the lanes.
+
+``trigger_met_random`` sends a random tile on every second crossing for 14 orbits of 64 crossings
+(showers, full-range and sparse tiles, towers near saturation, flat tiles, a lone saturated tower,
+towers at the threshold and exact half steps at the orbit's shift). New coefficients, threshold and
+shift are written mid-orbit in every orbit, some of them under the hold and some over a decoy set.
+One orbit has the sums off, and others hold the shift at 0 and 15 and every coefficient at its
+largest. Bunch mismatches, broken CRCs and an unlock put towers in error. Besides comparing lane 2,
+the test checks on the model's crossings that the sums equal numpy sums over whole arrays, that each
+of ten misreadings of the rules would have changed lane 2 (a floor, halves away from zero, an
+inclusive threshold, no clamp, saturation from towers without a coefficient or from no tower, the
+error bit from every tower or only from towers that take part, the enable ignored, and a shift one
+too large), and that each of thirteen cases was reached.
+
+The points are bound to ``gt_top`` and watch only its ports: the register writes, the applies in
+the cycle after a BC0 strobe and words 5 and 6 of lane 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - sum clamped to 24 bits
+     - ``gt_top_met_cov.c_met_clamped``
+     - ``trigger_met``, ``trigger_met_random``
+   * - saturated tower without a clamp
+     - ``gt_top_met_cov.c_met_saturated_unclamped``
+     - ``trigger_met``, ``trigger_met_random``
+   * - error bit set
+     - ``gt_top_met_cov.c_met_error_bit``
+     - ``trigger_met``, ``trigger_met_random``
+   * - negative sum
+     - ``gt_top_met_cov.c_met_negative_sum``
+     - ``trigger_met``, ``trigger_met_random``
+   * - ``MET_ENABLE`` cleared mid-run
+     - ``gt_top_met_cov.c_met_enable_cleared``
+     - ``trigger_met``, ``trigger_met_random``
+   * - ``MET_ENABLE`` set mid-run
+     - ``gt_top_met_cov.c_met_enable_set``
+     - ``trigger_met``, ``trigger_met_random``
+   * - coefficients or ``MET_CFG`` applied at BC0
+     - ``gt_top_met_cov.c_met_settings_applied``
+     - ``trigger_met``, ``trigger_met_random``
+   * - BC0 under the hold with staged words
+     - ``gt_top_met_cov.c_hold_apply_skipped``
+     - ``trigger_met_hold``
+   * - BC0 inside the coefficient burst under the hold
+     - ``gt_top_met_cov.c_hold_burst_across_bc0``
+     - ``trigger_met_hold``
+   * - first BC0 after the hold applies the words staged under it
+     - ``gt_top_met_cov.c_hold_released_apply``
+     - ``trigger_met_hold``, ``trigger_met_random``
+   * - taps or strip map staged under the hold across a BC0, then applied
+     - ``gt_top_met_cov.c_hold_taps_released``
+     - ``trigger_met_hold``
+   * - hold cleared in the apply cycle
+     - ``gt_top_met_cov.c_hold_cleared_in_apply_cycle``
+     - ``trigger_met_hold``
+   * - hold set in the apply cycle
+     - ``gt_top_met_cov.c_hold_set_in_apply_cycle``
+     - ``trigger_met_hold``
+
 Selective readout
 -----------------
 
@@ -869,6 +939,12 @@ The targets and invariants below are checked on every run of the tests named, ra
    * - lane 2 bit for bit on every crossing against the model's candidates
      - every ``trigger_*`` test on ``gt_trigger_tb``
    * - cluster finder model against the same rules on whole arrays, every seed count from 0 to 8
+     - ``trigger_model``
+   * - lane 2 words 5 and 6 zero on every crossing while ``MET_ENABLE`` is clear, its reset value
+     - every ``trigger_*`` test on ``gt_trigger_tb``
+   * - sum latency of 32 cycles on lane 2 on every crossing, bad frames and unlocks included
+     - ``trigger_met``, ``trigger_met_hold``, ``trigger_met_random``
+   * - transverse-energy model against numpy sums on whole arrays and cases worked by hand
      - ``trigger_model``
    * - FIR against ``scipy.signal.lfilter`` and the peak offset
      - ``trigger_model``, ``tpg_unit``
