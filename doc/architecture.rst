@@ -182,7 +182,24 @@ The event builder keeps one channel-timing bit per slot, set from the broadcast 
 Calibration events
 ~~~~~~~~~~~~~~~~~~
 
-The calibration sequencer marks the cycles in which the timing broadcast belongs to a pending calibration crossing, and an L1A in a marked cycle is a calibration event. The latency buffer copies the mark (``gt_cal_mark_t``, the calibration bit with the step, pulse and amplitude of the firing) into the waiting L1A and from there into its L1A FIFO entry. The mark of every other L1A is zero, and lost and flushed descriptors never carry one. The slot table holds a calibration bit per slot. When a calibration slot is broadcast, ``CAL_CFG.ZS_MODE`` takes the place of ``ZS_CFG.MODE`` and the channel-timing mode is 0, both chosen in the cycle that fires the broadcast, so the readout inputs treat the slot as any other. In the cycle after a marked L1A the latency buffer pulses its outcome to the sequencer, refused when the event is empty or lost.
+The calibration sequencer decides which crossing is the calibration crossing and whether its L1A came, and the latency buffer follows that decision from registers of the sequencer. ``gt_cal`` sends ``gt_cal_crossing_t`` to ``gt_l1b``, and every bit of it leaves a register:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``begins``
+     - the registered compare of the pending record: a crossing that starts in this cycle is the calibration crossing
+   * - ``open``
+     - set in the cycle after the start of the calibration crossing when no L1A came with that start
+   * - ``word``
+     - step, pulse and amplitude of the pending record
+
+``gt_l1b`` forms the mark of each cycle with its own ``xing_start``. It takes ``begins`` at a crossing start and ``open`` in any other cycle, and an L1A in a marked cycle is a calibration event. ``open`` is set only in the cycle after a crossing start. That cycle is the decision cycle of the sequencer, unless a resync begins another crossing there, and then ``xing_start`` selects ``begins`` instead. The mark is therefore the one that the sequencer counts as taken or missed from the same two registers, in every case, a resync strobe away from phase 0 included. No input of ``gt_cal`` reaches ``gt_l1b`` in the same cycle, and the port check of ``make pnr`` times this connection like the others between units. The sequencer keeps the decision because a crossing-count match in the latency buffer would have to repeat its rules for a crossing cut by a resync, a firing with ``DELAY`` 1 and the first L1A only. A crossing-start signal registered in ``gt_tcd`` would have to be known a cycle ahead, which a resync strobe is not. The checker ``gt_top_cal_chk``, bound to ``gt_top``, asserts that in every calibration crossing the latency buffer pulses exactly one outcome or the sequencer one missed pulse, never both.
+
+The latency buffer copies the mark (``gt_cal_mark_t``, the calibration bit with the step, pulse and amplitude of the firing) into the waiting L1A and from there into its L1A FIFO entry. The mark of every other L1A is zero, and lost and flushed descriptors never carry one. The slot table holds a calibration bit per slot. When a calibration slot is broadcast, ``CAL_CFG.ZS_MODE`` takes the place of ``ZS_CFG.MODE`` and the channel-timing mode is 0, both chosen in the cycle that fires the broadcast, so the readout inputs treat the slot as any other. In the cycle after a marked L1A the latency buffer pulses its outcome to the sequencer, refused when the event is empty or lost.
 
 The event builder keeps a calibration bit per slot beside the timing bit, written from the same broadcast. The filter clears the reject of a calibration event and forms its status bits as usual. The output handler sets header status bit 12 from the descriptor mark in normal and empty fragments and places the calibration word in word 3 of flag-block beat 1. Because a calibration slot has timing off, its fragment carries version 1.
 
@@ -285,7 +302,7 @@ The flops that channel timing adds to each readout input are listed below, 1,098
 Latency buffer
 ~~~~~~~~~~~~~~
 
-The record of a crossing is kept in three parts, and each part has a column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
+The record of a crossing is kept in three parts, and each part has a column of ``fakeram7_256x256`` macros behind the RAM wrapper. A column is 1,024 rows deep, one row per crossing index, so every 256 bits of its width take four macros. A part is encoded as it arrives, held in a staging register and written in the next cycle, and the candidate part waits for the transverse-energy sums of its crossing as well. Cycles count from the capture cycle ``C`` as in `Trigger path timing`_, and ``D`` is the halo deadline in crossings.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +324,8 @@ The record of a crossing is kept in three parts, and each part has a column of `
      - 3
      - 216
      - 4
-     - C + 23, from gt_clu
-     - C + 24
+     - C + 23 from gt_clu, sums at C + 26 from gt_met
+     - C + 27
    * - flag
      - 3
      - 216
@@ -318,16 +335,37 @@ The record of a crossing is kept in three parts, and each part has a column of `
 
 Every crossing reads all three columns at the same row in phase 2. A write that falls on that cycle waits one cycle, which a staged part can afford because the next part of its kind comes eight cycles later. Each column therefore sees one write and one read per crossing and never two accesses in a cycle. Writes of different parts may share a cycle because they use different macros. The checker bound to ``gt_l1b_lbuf`` asserts the single access for every column.
 
-The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count with the upper six bits of the crossing tag in word 2. The candidates of a crossing are written about ``8 D - 2`` cycles before its flags. The smallest legal latency waits for the flag part and therefore also finds the candidate part, and the checker asserts that a read which finds the flag part of a crossing in its row also finds the candidate part there.
+The candidate part holds candidates 0 to 3 in word 0, candidates 4 to 7 in word 1, and the count, the upper six bits of the crossing tag and the transverse-energy sums (``gt_met_sums_t``) in word 2:
 
-Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates of the event, by count 0 and zero positions. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-An L1A FIFO entry is a ``gt_frag_desc_t`` of 806 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits, the calibration mark 24 and the record 707, of which the candidates take 134 (count, eight positions and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates.
+   * - Word 2 data bits
+     - Content
+   * - 3:0
+     - candidate count
+   * - 9:4
+     - stamp, bits 15:10 of the crossing tag
+   * - 33:10
+     - ``ey``
+   * - 57:34
+     - ``ex``
+   * - 58, 59, 60, 61
+     - ``saturated_y``, ``saturated_x``, ``error``, ``enable``
+   * - 63:62
+     - zero
+
+The part is written in the cycle after both the candidates and the sums of its crossing have arrived, so it follows whichever comes later, and it does not depend on the three cycles between them. The sums are encoded on their own when they arrive, and their code word is added (XOR) to word 2 of the candidates at the write. This gives the right check bits because the code is linear and the two halves of word 2 never share a bit, and it keeps both encoders at the inputs. With the feature disabled the sums and their code word are zero, so every row is written as before. With the wait for the read phase the part is written by C + 28, at least ``8 D - 6`` cycles before the flags of its crossing. ``INJECT.WORD`` chooses the word of the candidate part that an injection flips, and the primitive and flag parts always take it in word 0. The smallest legal latency waits for the flag part and therefore also finds the candidate part, and the checker asserts that a read which finds the flag part of a crossing in its row also finds the candidate part there.
+
+Each row has a valid bit per part, cleared by reset and set in the cycle after the write. The three parts are decoded side by side two cycles after the read, each with its own count of corrected words, double-error check and stamp check. A bad candidate part therefore replaces only the candidates and sums of the event, by count 0, zero positions and zero sums. Each bad part counts once, and a record whose crossing was never read is committed with all three parts stale. A waiting L1A takes its record as never read only when the lookup of a later crossing arrives. The lookup of a crossing that a resync cut short can still arrive after the L1A of the new crossing, and it is ignored for that L1A.
+
+An L1A FIFO entry is a ``gt_frag_desc_t`` of 858 bits. The event number, type, bunch, orbit, slot and renumbered mark take 75 bits, the calibration mark 24 and the record 759, of which the candidates and sums take 186 (count, eight positions, the 52 bits of the sums and the two candidate status bits). The 64 entries fill four ``fakeram7_64x256`` side by side (1,024 bits), one macro more than the entry would need without the candidates and sums.
 
 Output handler
 ~~~~~~~~~~~~~~
 
-The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions are those of the record as the latency buffer decoded it, which already holds count 0 and zero positions for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
+The output handler sends a normal fragment as the header, the four beats of the trigger block, the two beats of the flag block and the two beats of the candidate block, then the four published blocks and the trailer. The header and the trigger, flag and candidate blocks are formed from the descriptor and the filter decision. The candidate block has a fixed length, so the header length of a normal fragment is 10 beats plus the four block lengths. The candidate count and positions, and the two sum words in words 1 and 2 of the first candidate beat, are those of the record as the latency buffer decoded it, which already holds count 0, zero positions and zero sums for a bad part. Header word 1 carries format version 2 in a normal fragment whose decision has the timing bit set and version 1 in every other fragment, and the candidate status bits and the enable bit of the sums (status bit 13) go into every normal, empty and rejected header. The resync truncation, the trailer length and the CRC-32 treat the candidate beats as any other beat. The candidate block does not pass through the block FIFOs and adds nothing to the levels seen by the throttle.
 
 Calibration sequencer
 ---------------------
@@ -358,7 +396,7 @@ Every decision input is a register or a bit of the broadcast, and each stage hol
 
 The firing loads the test-pulse registers at the decision edge, so the pulse is high in cycle ``S + 4``, phase 4 at the ports. The settings applied at a BC0 reach ``gt_cal`` at ``S + 2``, through the register of ``gt_csr`` that follows the apply, so the compares of that cycle already use them. ``csr_timing_cfg`` must therefore be the copy of the register block, not the copy delayed for the timing unit, or ``N`` applied at a BC0 would reach the compare with ``FIRE_BUNCH`` one crossing late.
 
-The pending record holds the step, the pulse number and the crossing count ``F + DELAY - 1`` of the crossing before the calibration crossing. Its amplitude and mask are those of the port registers, which no other firing can load while a record is pending. The record is compared with the broadcast count in every cycle, and the registered result is high through the crossing before the calibration crossing. The mark is that register gated with ``xing_start`` in the first cycle of the calibration crossing and a register of the first cycle, cleared by an L1A, in the decision cycle. A firing with ``DELAY`` 1 sets the compare register directly, because a resync can begin the next crossing in the cycle after the decision. The calibration crossing is decided in the cycle after its start even when a resync begins a new crossing in that cycle, so a record is always freed.
+The pending record holds the step, the pulse number and the crossing count ``F + DELAY - 1`` of the crossing before the calibration crossing. Its amplitude and mask are those of the port registers, which no other firing can load while a record is pending. The record is compared with the broadcast count in every cycle, and the registered result is high through the crossing before the calibration crossing. It leaves the unit as ``begins``, and a register of the first cycle of the calibration crossing, cleared by an L1A, leaves as ``open``. ``gt_l1b`` picks one of the two with ``xing_start`` (see `Calibration events`_). A firing with ``DELAY`` 1 sets the compare register directly, because a resync can begin the next crossing in the cycle after the decision. The calibration crossing is decided in the cycle after its start even when a resync begins a new crossing in that cycle, so a record is always freed.
 
 A start or stop pulse is held in a command register until the next decision. The start pulse also clears the ECR flag, and an ECR or resync broadcast after the pulse sets it. The flag is sampled at each crossing start, so an ECR in the crossing's own first cycle does not count for that crossing. The start crossing must follow the decision that took the start.
 
