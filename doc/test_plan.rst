@@ -257,6 +257,15 @@ the L1A's own crossing before it is written.
 Transverse-energy sums
 ----------------------
 
+``met_unit`` drives ``gt_met`` alone with random and corner tower ``Et``, error bits and settings,
+changed at BC0-tagged crossings, and compares every crossing with a reference of the specification
+written in the test. The directed cases are one tower with each of the coefficients 1,024, -1,024,
+-2,048 and 2,047, exact half steps of both signs, every tower at 65,535 with the largest
+coefficients at shift 0 and 10, ``Et`` at ``MET_CFG.MIN`` and one above, a tower in error with both
+coefficients zero and with one non-zero at ``Et`` 0, the enable cleared and set at BC0, and a reset
+with crossings in flight. The points of ``gt_met_cov`` are taken in the stage that shifts and clamps an
+enabled crossing, except the setting changes, which are taken as the copies are loaded.
+
 The directed cases of ``trigger_met`` are built from exact tower ``Et`` as in the cluster cases, and
 each also checks the model's sums against values worked by hand. The shadow hold is tested in
 ``trigger_met_hold``, which checks on every crossing that the old or the new settings are used whole,
@@ -274,8 +283,8 @@ inclusive threshold, no clamp, saturation from towers without a coefficient or f
 error bit from every tower or only from towers that take part, the enable ignored, and a shift one
 too large), and that each of thirteen cases was reached.
 
-The points are bound to ``gt_top`` and watch only its ports: the register writes, the applies in
-the cycle after a BC0 strobe and words 5 and 6 of lane 2.
+The points of ``gt_top_met_cov`` are bound to ``gt_top`` and watch only its ports: the register
+writes, the applies in the cycle after a BC0 strobe and words 5 and 6 of lane 2.
 
 .. list-table::
    :header-rows: 1
@@ -284,6 +293,30 @@ the cycle after a BC0 strobe and words 5 and 6 of lane 2.
    * - Case
      - Cover point
      - Tests
+   * - clamp to 24 bits acted
+     - ``gt_met_cov.c_clamp``
+     - ``met_unit``
+   * - saturation bit from a tower at 65,535 without a clamp
+     - ``gt_met_cov.c_tower_saturated``
+     - ``met_unit``
+   * - error bit set
+     - ``gt_met_cov.c_error``
+     - ``met_unit``
+   * - exact positive half step rounded
+     - ``gt_met_cov.c_half_positive``
+     - ``met_unit``
+   * - exact negative half step rounded
+     - ``gt_met_cov.c_half_negative``
+     - ``met_unit``
+   * - enable set at BC0
+     - ``gt_met_cov.c_enable_set``
+     - ``met_unit``
+   * - enable cleared at BC0
+     - ``gt_met_cov.c_enable_cleared``
+     - ``met_unit``
+   * - coefficients changed at BC0
+     - ``gt_met_cov.c_coefficients_change_at_bc0``
+     - ``met_unit``
    * - sum clamped to 24 bits
      - ``gt_top_met_cov.c_met_clamped``
      - ``trigger_met``, ``trigger_met_random``
