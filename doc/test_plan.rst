@@ -295,28 +295,28 @@ writes, the applies in the cycle after a BC0 strobe and words 5 and 6 of lane 2.
      - Tests
    * - clamp to 24 bits acted
      - ``gt_met_cov.c_clamp``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - saturation bit from a tower at 65,535 without a clamp
      - ``gt_met_cov.c_tower_saturated``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - error bit set
      - ``gt_met_cov.c_error``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - exact positive half step rounded
      - ``gt_met_cov.c_half_positive``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - exact negative half step rounded
      - ``gt_met_cov.c_half_negative``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - enable set at BC0
      - ``gt_met_cov.c_enable_set``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - enable cleared at BC0
      - ``gt_met_cov.c_enable_cleared``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - coefficients changed at BC0
      - ``gt_met_cov.c_coefficients_change_at_bc0``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - sum clamped to 24 bits
      - ``gt_top_met_cov.c_met_clamped``
      - ``trigger_met``, ``trigger_met_random``
