@@ -233,7 +233,8 @@ async def front_end_pulse(dut):
     latency = 20
     pulse = Pulse(fire=184, step=0, pulse=0, amplitude=1000, mask=0x5, calibration=184 + latency + PULSE_OFFSET)
     front_end = FrontEnd(3, [pulse], latency, fraction=0.0)
-    front_end.plan = SimpleNamespace(l1as=[SimpleNamespace(index=pulse.calibration + shift) for shift in (-1, 0, 1)])
+    crossings = [pulse.calibration + shift for shift in (-1, 0, 1)]
+    front_end.plan = SimpleNamespace(first=0, l1as=[SimpleNamespace(index=x, cycle=8 * x) for x in crossings])
     base = ShowerSource(3, fraction=0.0)
     for ordinal in range(3):
         for link in range(4):
