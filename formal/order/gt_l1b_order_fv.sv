@@ -219,7 +219,7 @@ module gt_l1b_order_fv
   logic head_valid;
 
   assign head_valid = runs_valid
-      && (!u_events.show_fifo || u_events.head_loaded_q || u_events.own_shown);
+      && (!u_events.show_fifo || u_events.head_held_q);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -373,12 +373,14 @@ module gt_l1b_order_fv
   logic [EVENT_W-1:0] stored_number_q[FIFO_DEPTH];
   gt_event_type_e stored_type_q[FIFO_DEPTH];
   logic [FifoEntryAddrW-1:0] read_addr_q;
+  logic [FifoEntryAddrW-1:0] spare_index;
 
   assign ram_write = u_events.commit;
   assign ram_read  = u_events.fetch && !u_events.commit;
   assign ram_addr  = u_events.fifo_addr;
   assign ram_wdata = u_events.commit_desc;
   assign ram_rdata = gt_frag_desc_t'(u_events.fifo_rdata);
+  assign spare_index = u_events.read_ptr_q + FifoEntryAddrW'(u_events.head_held_q);
 
   always_ff @(posedge clk) begin
     if (ram_write) begin
@@ -547,12 +549,16 @@ module gt_l1b_order_fv
                                                       + FifoEntryAddrW'(u_events.fifo_count_q)));
         assert (u_events.commit_ptr_q == FifoEntryAddrW'(u_events.read_ptr_q
               + FifoEntryAddrW'(u_events.fifo_count_q - FifoCountW'(pending_count))));
-        assert (!u_events.own_shown || u_events.fifo_count_q > FifoCountW'(pending_count));
-        assert (!(u_events.head_loaded_q && u_events.ahead_loaded_q));
-        assert (!u_events.ahead_loaded_q || (read_addr_q == FifoEntryAddrW'(u_events.read_ptr_q + 1'b1)
-                                           && u_events.fifo_count_q > FifoCountW'(pending_count) + 1'b1));
-        assert (!u_events.head_loaded_q || (read_addr_q == u_events.read_ptr_q
-                                          && u_events.fifo_count_q > FifoCountW'(pending_count)));
+        assert (!u_events.head_held_q || u_events.fifo_count_q > FifoCountW'(pending_count));
+        // read-ahead stage, the spare register older than the RAM output
+        assert (!u_events.spare_loaded_q
+              || (u_events.fifo_committed > FifoCountW'(u_events.head_held_q)
+                  && u_events.spare_q.event_number == stored_number_q[spare_index]
+                  && u_events.spare_q.event_type == stored_type_q[spare_index]));
+        assert (!u_events.ram_loaded_q
+              || (read_addr_q == FifoEntryAddrW'(spare_index + FifoEntryAddrW'(u_events.spare_loaded_q))
+                  && u_events.fifo_committed > FifoCountW'(u_events.head_held_q)
+                                               + FifoCountW'(u_events.spare_loaded_q)));
         for (int index = 0; index < FIFO_DEPTH; index++) begin
           assert (!(FifoCountW'(FifoEntryAddrW'(FifoEntryAddrW'(index) - u_events.read_ptr_q))
                   < u_events.fifo_count_q - FifoCountW'(pending_count))

@@ -85,11 +85,8 @@ module gt_l1b_events
   logic [FifoEntryAddrW-1:0] read_ptr_q;
   logic [FifoCountW-1:0] fifo_count_q;
   logic [FifoCountW-1:0] fifo_count_next;
-  logic head_loaded_q;
-  logic ahead_loaded_q;
+  logic [FifoCountW-1:0] fifo_committed;
   logic fifo_full;
-  logic fetch_head;
-  logic fetch_ahead;
   logic fetch;
   logic [FifoEntryAddrW-1:0] fifo_addr;
   logic fifo_pop;
@@ -114,11 +111,21 @@ module gt_l1b_events
   logic [DescW-1:0] fifo_rdata;
   gt_frag_desc_t fifo_desc;
 
+  // read-ahead stage, the RAM output and a spare register, after the held head
+  logic ram_loaded_q;
+  logic spare_loaded_q;
+  gt_frag_desc_t spare_q;
+  logic [1:0] ahead_count;
+  logic [FifoEntryAddrW-1:0] ahead_offset;
+  logic ahead_take;
+  logic ram_taken;
+  logic ram_kept;
+  logic spare_kept;
+  gt_frag_desc_t ahead_first;
+
   // head of this cycle, head of the next and the output register
   logic show_flushed;
   logic show_fifo;
-  logic own_shown;
-  logic [EVENT_W-1:0] head_own_number;
   logic next_own;
   logic next_own_ready;
   gt_frag_desc_t next_own_desc;
@@ -127,7 +134,7 @@ module gt_l1b_events
   logic desc_pop;
   gt_frag_desc_t desc_q;
   logic desc_valid_q;
-  logic desc_own_q;
+  logic head_held_q;
 
   // counter pulses
   owed_t single_owed_q;
@@ -287,21 +294,20 @@ module gt_l1b_events
   assign events_slots_flags_slot = pending_head.slot;
   assign events_slots_flags = commit_lookup.record.flag;
 
-  // FIFO records, written in L1A order. The RAM read ahead of the head keeps
-  // the entry after a shown own descriptor ready for its pop.
-  assign own_shown = desc_valid_q && desc_own_q;
-  assign fetch_head = !flush && !commit && !head_loaded_q && !ahead_loaded_q && !own_shown
-      && (fifo_count_q > FifoCountW'(pending_count_q));
-  assign fetch_ahead = !flush && !commit && !fifo_pop && own_shown && !ahead_loaded_q
-      && (fifo_count_q > FifoCountW'(pending_count_q) + FifoCountW'(1));
-  assign fetch = fetch_head || fetch_ahead;
+  // FIFO records, written in L1A order. The read-ahead stage holds up to two
+  // committed entries after the head held in the register (from the head
+  // when none is held), so a commit write that takes the RAM port for a
+  // cycle never leaves the entry after a popped one unread.
+  assign fifo_committed = fifo_count_q - FifoCountW'(pending_count_q);
+  assign ahead_count = 2'(ram_loaded_q) + 2'(spare_loaded_q);
+  assign ahead_offset = FifoEntryAddrW'(head_held_q) + FifoEntryAddrW'(ahead_count);
+  assign fetch = !flush && !commit && (!(ram_loaded_q && spare_loaded_q) || ahead_take)
+      && (fifo_committed > FifoCountW'(head_held_q) + FifoCountW'(ahead_count));
 
   always_comb begin
-    fifo_addr = read_ptr_q;
+    fifo_addr = read_ptr_q + ahead_offset;
     if (commit) begin
       fifo_addr = commit_ptr_q;
-    end else if (fetch_ahead) begin
-      fifo_addr = read_ptr_q + 1'b1;
     end
   end
 
@@ -321,10 +327,9 @@ module gt_l1b_events
 
   assign fifo_desc = gt_frag_desc_t'(fifo_rdata);
 
-  // head of this cycle, whose own entry is in the RAM output or already shown
+  // head of this cycle, whose own entry is shown or in the read-ahead stage
   assign show_flushed = runs_events_flushed || flush;
   assign show_fifo = !show_flushed && (fifo_count_q != '0);
-  assign head_own_number = head_loaded_q ? fifo_desc.event_number : desc_q.event_number;
 
   // The register holds the head of its own cycle, formed from the run queue
   // and L1A FIFO state after this cycle's commands. A pop therefore shows the
@@ -334,8 +339,8 @@ module gt_l1b_events
   assign fifo_count_next = flush ? FifoCountW'(l1a_accept)
       : fifo_count_q + FifoCountW'(l1a_accept) - FifoCountW'(fifo_pop);
   assign next_own = !runs_events_next_flushed && (fifo_count_next != '0);
-  assign next_own_ready = !flush && (fifo_pop ? ahead_loaded_q : (head_loaded_q || own_shown));
-  assign next_own_desc = (fifo_pop || head_loaded_q) ? fifo_desc : desc_q;
+  assign next_own_ready = !flush && ((fifo_pop || !head_held_q) ? (ahead_count != '0) : 1'b1);
+  assign next_own_desc = (fifo_pop || !head_held_q) ? ahead_first : desc_q;
   assign next_valid = runs_events_next_valid && (!next_own || next_own_ready);
 
   always_comb begin
@@ -352,10 +357,18 @@ module gt_l1b_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_valid_q <= 1'b0;
-      desc_own_q   <= 1'b0;
     end else begin
       desc_valid_q <= next_valid;
-      desc_own_q   <= next_own;
+    end
+  end
+
+  // The head entry is held in the register from its take to its pop. A
+  // flag of its own keeps the read-ahead offset apart from the valid bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_held_q <= 1'b0;
+    end else if (flush || ahead_take || fifo_pop) begin
+      head_held_q <= !flush && ahead_take;
     end
   end
 
@@ -374,7 +387,7 @@ module gt_l1b_events
   assign fifo_pop = desc_pop && show_fifo;
   assign events_runs_consume = desc_pop;
   assign events_runs_consume_own = fifo_pop;
-  assign events_runs_consume_number = head_own_number;
+  assign events_runs_consume_number = desc_q.event_number;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,20 +416,34 @@ module gt_l1b_events
     end
   end
 
-  // what the RAM output holds, the head entry or the one after it
+  // Read-ahead stage. With both loaded the spare register holds the older
+  // entry. The register takes the RAM output when a new read would replace an
+  // entry that is not leaving.
+  assign ahead_first = spare_loaded_q ? spare_q : fifo_desc;
+  assign ahead_take = next_valid && next_own && (fifo_pop || !head_held_q);
+  assign ram_taken = ahead_take && !spare_loaded_q;
+  assign ram_kept = ram_loaded_q && !ram_taken;
+  assign spare_kept = spare_loaded_q && !ahead_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_loaded_q  <= 1'b0;
-      ahead_loaded_q <= 1'b0;
+      ram_loaded_q   <= 1'b0;
+      spare_loaded_q <= 1'b0;
     end else if (flush) begin
-      head_loaded_q  <= 1'b0;
-      ahead_loaded_q <= 1'b0;
+      ram_loaded_q   <= 1'b0;
+      spare_loaded_q <= 1'b0;
     end else if (fetch) begin
-      head_loaded_q  <= fetch_head;
-      ahead_loaded_q <= fetch_ahead;
-    end else if (fifo_pop) begin
-      head_loaded_q  <= ahead_loaded_q;
-      ahead_loaded_q <= 1'b0;
+      ram_loaded_q   <= 1'b1;
+      spare_loaded_q <= ram_kept || spare_kept;
+    end else if (ahead_take) begin
+      ram_loaded_q   <= ram_kept;
+      spare_loaded_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch && ram_kept) begin
+      spare_q <= fifo_desc;
     end
   end
 

@@ -26,8 +26,10 @@ module gt_l1b_events_chk
     input gt_cal_mark_t                       cal_mark,
     input gt_cal_outcome_t                    cal_outcome,
     input logic                               show_fifo,
-    input logic                               head_loaded,
-    input logic                               own_shown,
+    input logic            [             1:0] ahead_count,
+    input logic                               ram_kept,
+    input logic                               spare_kept,
+    input logic                               head_held,
     input gt_frag_desc_t                      desc,
     input logic                               desc_valid,
     input logic                               desc_pop
@@ -98,10 +100,10 @@ module gt_l1b_events_chk
   // The register holds the head of its own cycle. A merge may mark the run
   // of a shown descriptor, so the mark alone may rise before the pop, and a
   // resync turns it into a flushed one in the next cycle. An own entry is
-  // ready at the head once the RAM output or the register holds it.
+  // ready at the head once the register or the read-ahead stage holds it.
   logic head_valid;
 
-  assign head_valid = runs_valid && (!show_fifo || head_loaded || own_shown);
+  assign head_valid = runs_valid && (!show_fifo || head_held || ahead_count != '0);
 
   gt_frag_desc_t desc_unmarked;
 
@@ -126,13 +128,50 @@ module gt_l1b_events_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> head_valid)
   else $error("registered descriptor no longer at the head");
 
-  // a head that is ready is shown, unless its entry left the RAM this cycle
+  // An own head is at hand for the next cycle when it stays shown or the
+  // read-ahead stage holds it, the entry after a popped one included. Lost
+  // and flushed heads are always ready.
+  logic at_hand_q;
+  logic [FifoEntryAddrW:0] committed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_hand_q <= 1'b0;
+    end else begin
+      at_hand_q <= !flush && ((head_held && !fifo_pop) || ahead_count != '0);
+    end
+  end
+
+  assign committed = fifo_count - (FifoEntryAddrW + 1)'(pending_count);
+
   desc_no_bubble_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q && !flush && runs_valid && (!show_fifo || head_loaded) && !$past(
-      fetch
-  ) |-> desc_valid)
+      started_q && !flush && runs_valid && (!show_fifo || at_hand_q) |-> desc_valid)
   else $error("ready head not shown");
+
+  // A commit write costs the read-ahead at most the one read it displaces,
+  // so every cycle without one leaves the next committed entry at hand.
+  ahead_filled_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && !flush && !commit |=> ahead_count != '0
+      || committed <= (FifoEntryAddrW + 1)'(head_held))
+  else $error("committed L1A FIFO entry not read ahead after a free cycle");
+
+  // the held flag follows the register, shown and own
+  head_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && !flush |-> head_held == (desc_valid && show_fifo))
+  else $error("held L1A FIFO head and shown descriptor disagree");
+
+  ahead_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !(ram_kept && spare_kept))
+  else $error("L1A FIFO read with the read-ahead stage full");
+
+  ahead_committed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q |-> (FifoEntryAddrW + 1)'(ahead_count) + (FifoEntryAddrW + 1)'(head_held)
+      <= committed)
+  else $error("read-ahead stage past the committed L1A FIFO entries");
 
   // a bad candidate part reaches the fragment as count 0, zero positions and zero sums
   desc_cand_bad_zero_a :
@@ -312,8 +351,10 @@ bind gt_l1b_events gt_l1b_events_chk #(
     .cal_mark       (cal_l1b_mark),
     .cal_outcome    (l1b_cal_outcome),
     .show_fifo      (show_fifo),
-    .head_loaded    (head_loaded_q),
-    .own_shown      (own_shown),
+    .ahead_count    (ahead_count),
+    .ram_kept       (ram_kept),
+    .spare_kept     (spare_kept),
+    .head_held      (head_held_q),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),
     .desc_pop       (evb_l1b_desc_pop)
