@@ -100,7 +100,7 @@ Proofs
      - unbounded
      - as ``cal_record``
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap, the entry after a popped one included, and that every cycle without a commit write leaves the next committed L1A FIFO entry in the read-ahead stage.
 
 Flags before the broadcast
 --------------------------

@@ -781,7 +781,7 @@ Lost and flushed fragments carry bunch and orbit zero, and status zero except bi
 
 A normal fragment is the header, the trigger block (4 beats), the flag block (2 beats), the candidate block (2 beats), the data blocks of builders 0 to 3 and the trailer. Empty, rejected, lost and flushed fragments are the header and the trailer.
 
-Fragments follow one another without idle cycles while ``m_axis_tready`` is high and the next fragment is ready. A lost or flushed fragment is ready as soon as the fragment before it has left, and an empty fragment once its L1A FIFO entry holds the record. A run of empty, lost or flushed fragments therefore leaves one two-beat fragment every two cycles, and the header beat of each follows the trailer of the one before in the next cycle. An L1A FIFO record written in the cycle after an empty fragment's header can delay the next empty fragment by one cycle.
+Fragments follow one another without idle cycles while ``m_axis_tready`` is high and the next fragment is ready. A lost or flushed fragment is ready as soon as the fragment before it has left, and an empty fragment once its L1A FIFO entry holds the record. A run of empty, lost or flushed fragments therefore leaves one two-beat fragment every two cycles, and the header beat of each follows the trailer of the one before in the next cycle. Records that the latency buffer writes into the L1A FIFO while such a run leaves do not slow it.
 
 Trigger block:
 
