@@ -147,6 +147,8 @@ With the descriptor register that shows the next fragment in the cycle after a p
 
 For the order proof at small depths, an L1A FIFO of 4 entries and a run queue of 2 runs was tried first. With Yices the bounded check reached step 12 in 3 minutes, and the bit-level bounded check of ABC also reached step 12, while the cover run needs step 14 for the descriptor of a tracked lost L1A. With Bitwuzla and a FIFO of 2 entries, 14 steps took 75 to 95 s and 18 steps had reached step 14 after 3 min 14 s. On a copy of the RTL whose descriptor register takes the entry after a popped one before the RAM has read it, ``l1b_order`` fails in step 8.
 
+With the L1A FIFO read two entries ahead of the descriptor register, the proofs that read ``gt_l1b_events`` were run again with ``make formal ONLY=...`` on the same machine at a load average of 10 to 15. The lemmas of ``l1b_classes`` now place the entries of the read-ahead stage after the head held in the register, and its assumption that the register holds the head of its cycle includes that an own head is held there, which ``l1b_order`` and the checker assert. ``l1b_order`` took 72 to 82 s and its cover run 45 s, ``l1b_classes`` 97 s, ``l1b_flags`` 24 s and its cover run 165 s. A first version of the lemmas tied the read-ahead offset to the valid bit of the register, and the induction of ``l1b_classes`` then failed in states where the run queue drops an own head without a pop, which is why the held head has a flag of its own.
+
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.
 
 ``cal_record``, ``cal_pulse``, ``cal_counters`` and ``cal_cover`` were added later and run on their own with ``make formal ONLY=cal_*``. Each took 1 to 3 s. The first two are k-induction over 12 steps with lemmas that tie the harness to the unit: the firings not yet decided against the pending bit, the harness's calibration crossing against the record, the look-ahead compare and the mark registers, the orbit countdown and firing-orbit flag, the command register against the start and stop pulses, and the timing unit before its first strobe. ``cal_counters`` is proved by PDR. The cover run reached a firing, a calibration L1A, a missed pulse, a skipped firing and the end of a sequence in 7 to 9 steps. On copies of the RTL, ``cal_record`` fails for a firing that ignores a pending record, and ``cal_pulse`` fails for a firing in the decision that takes a stop and for an orbit countdown that ends one orbit early.

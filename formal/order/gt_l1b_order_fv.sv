@@ -218,8 +218,7 @@ module gt_l1b_order_fv
   // is assumed.
   logic head_valid;
 
-  assign head_valid = runs_valid
-      && (!u_events.show_fifo || u_events.head_held_q);
+  assign head_valid = runs_valid && (!u_events.show_fifo || u_events.head_held_q);
 
   always @(posedge clk) begin
     if (rst_n) begin
