@@ -100,7 +100,7 @@ Proofs
      - unbounded
      - as ``cal_record``
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap, the entry after a popped one included, and that every cycle without a commit write leaves the next committed L1A FIFO entry in the read-ahead stage.
 
 Flags before the broadcast
 --------------------------
@@ -146,6 +146,8 @@ All proofs pass and every cover run reaches its cases. On the tree with the cali
 With the descriptor register that shows the next fragment in the cycle after a pop and the output handler that sends a header in the cycle it takes its descriptor, the proofs of the readout path were run again with ``make formal ONLY=...``, two at a time, on an 8-core machine at a load average of 15 to 28. ``l1b_order`` at an L1A FIFO of 2 entries and a run queue of 2 runs took 75 to 82 s, and its cover run 43 to 53 s with every case reached in 4 to 10 steps. ``l1b_classes`` took 116 s with the added lemma that a shown own descriptor has its record committed, ``evb_slots`` 97 s and its cover run 295 s, ``l1b_slots`` and its cover run 10 s each, ``l1b_flags`` 40 s and its cover run 213 s. ``evb_out`` took 406 s with the earlier bound of the fragment length plus three cycles and 616 s with the bound of plus two cycles, and its cover run (115 s) reaches the wait of 23 cycles. That proof took about 2 minutes on a less loaded machine, so it is the one nearest the 600 s limit of ``formal/run.py``.
 
 For the order proof at small depths, an L1A FIFO of 4 entries and a run queue of 2 runs was tried first. With Yices the bounded check reached step 12 in 3 minutes, and the bit-level bounded check of ABC also reached step 12, while the cover run needs step 14 for the descriptor of a tracked lost L1A. With Bitwuzla and a FIFO of 2 entries, 14 steps took 75 to 95 s and 18 steps had reached step 14 after 3 min 14 s. On a copy of the RTL whose descriptor register takes the entry after a popped one before the RAM has read it, ``l1b_order`` fails in step 8.
+
+With the L1A FIFO read two entries ahead of the descriptor register, the proofs that read ``gt_l1b_events`` were run again with ``make formal ONLY=...`` on the same machine at a load average of 10 to 15. The lemmas of ``l1b_classes`` now place the entries of the read-ahead stage after the head held in the register, and its assumption that the register holds the head of its cycle includes that an own head is held there, which ``l1b_order`` and the checker assert. ``l1b_order`` took 72 to 82 s and its cover run 45 s, ``l1b_classes`` 97 s, ``l1b_flags`` 24 s and its cover run 165 s. A first version of the lemmas tied the read-ahead offset to the valid bit of the register, and the induction of ``l1b_classes`` then failed in states where the run queue drops an own head without a pop, which is why the held head has a flag of its own.
 
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.
 
