@@ -46,6 +46,7 @@ def record_of(frame, halo=None):
     on_time = halo.on_time if halo is not None else None
     missing = halo.missing_ports if halo is not None else ()
     clusters = frame.clusters
+    met_x, met_y = frame.met.words
     return TriggerRecord(
         cet=list(out.cet),
         fine_grain=[int(bool(f)) for f in out.fine_grain],
@@ -62,6 +63,8 @@ def record_of(frame, halo=None):
         halo_missing=halo.missing if halo is not None else 0,
         count=clusters.count,
         candidates=list(clusters.words),
+        met_x=met_x,
+        met_y=met_y,
     )
 
 
@@ -77,6 +80,7 @@ def with_status(record, status):
     if status & CAND_BAD:
         result.count = 0
         result.candidates = [0] * MAX_CANDIDATES
+        result.met_x = result.met_y = 0
     return result
 
 
@@ -554,7 +558,7 @@ class ReadoutModel:
             self._emit(event, LOST)
             return
         crossing = event.crossing
-        status = event.record.status & RECORD_STATUS
+        status = event.record.status & RECORD_STATUS | event.record.met_status
         calibration = event.calibration
         if calibration is not None:
             status |= CALIBRATION

@@ -31,7 +31,18 @@ FILTER_ENABLED, ABOVE_MIN, ABOVE_MAX, IN_WINDOW, INCOMPLETE = 0x10, 0x20, 0x40, 
 RENUMBERED = 0x200
 CAND_SINGLE, CAND_BAD = 0x400, 0x800
 CALIBRATION = 0x1000
+MET_ENABLED = 0x2000
 RECORD_STATUS = PRIM_SINGLE | PRIM_BAD | FLAG_SINGLE | FLAG_BAD | CAND_SINGLE | CAND_BAD
+
+# sum words of the transverse-energy sums: {enable, error, saturated, 5'b0, E[23:0]}
+SUM_ENABLE = 1 << 31
+SUM_RESERVED = 0x1F << 24
+
+# latency-buffer codewords and the INJECT targets of the three parts
+CODEWORD_BITS = 72
+INJECT_PARTS = {1: (PRIM_SINGLE, PRIM_BAD), 2: (FLAG_SINGLE, FLAG_BAD), 5: (CAND_SINGLE, CAND_BAD)}
+INJECT_CANDIDATE = 5
+CANDIDATE_CODEWORDS = 3
 
 
 def beat(words):
@@ -75,7 +86,21 @@ class TriggerRecord:
     halo_missing: int = 0
     count: int = 0
     candidates: list = field(default_factory=lambda: [0] * MAX_CANDIDATES)
+    # sum words of EX and EY, kept in codeword 2 of the candidate part
+    met_x: int = 0
+    met_y: int = 0
     status: int = 0
+
+    @property
+    def met_words(self):
+        if self.status & CAND_BAD:
+            return 0, 0
+        return self.met_x & 0xFFFFFFFF, self.met_y & 0xFFFFFFFF
+
+    @property
+    def met_status(self):
+        """Header status bit 13, from the enable bit of the sums as read."""
+        return MET_ENABLED if self.met_words[0] & SUM_ENABLE else 0
 
     def trigger_block(self):
         if self.status & PRIM_BAD:
@@ -103,8 +128,9 @@ class TriggerRecord:
             count, candidates = 0, [0] * MAX_CANDIDATES
         else:
             count, candidates = self.count, list(self.candidates) + [0] * (MAX_CANDIDATES - len(self.candidates))
+        met_x, met_y = self.met_words
         return [
-            beat([(CANDIDATE_MARKER << 24) | (count & 0xF), 0, 0, 0]),
+            beat([(CANDIDATE_MARKER << 24) | (count & 0xF), met_x, met_y, 0]),
             beat([pack_fields(candidates[2 * k:2 * k + 2], 16) for k in range(4)]),
         ]
 
@@ -199,6 +225,18 @@ def data_block(builder, links, timing=False):
     beats = (count + 3) // 4
     header = ((BLOCK_MARKER + builder) << 24) | ((beats & 0xFF) << 16) | status
     return pack_words([header] + towers + channels)
+
+
+def injected_status(target, word, bit_a, bit_b):
+    """Status bits that an INJECT write gives the part it lands on: one bit flipped is corrected,
+    two make the part bad. WORD picks the codeword of the candidate part, and 3 flips nothing."""
+    if target not in INJECT_PARTS:
+        return 0
+    if target == INJECT_CANDIDATE and word >= CANDIDATE_CODEWORDS:
+        return 0
+    flipped = {bit for bit in (bit_a, bit_b) if bit < CODEWORD_BITS}
+    single, bad = INJECT_PARTS[target]
+    return (0, single, bad)[len(flipped)]
 
 
 def flag_block(record, decision, calibration=0):
@@ -330,8 +368,33 @@ def structure_errors(frag):
     version = (head[1] >> 25) & 0xF
     if version != VERSION and not (version == VERSION_TIMING and head[1] >> 29 == NORMAL):
         errors.append(f"header version {version}")
-    if (head[1] >> 12) & 0x1FFF or head[3] >> 29:
+    if (head[1] >> 12) & 0x1FFF or head[3] >> 30:
         errors.append("header reserved bits set")
+    errors += _candidate_errors(frag)
+    return errors
+
+
+def _candidate_errors(frag):
+    """Sum words of a normal fragment's candidate block against its header: zero while the record's
+    sums are disabled or its candidate part is bad, enable bit set in both otherwise."""
+    kind, version = frag.kind, frag.version
+    if frag.status & MET_ENABLED and kind in (LOST, FLUSHED):
+        return [f"status bit 13 in a {TYPE_NAMES[kind]} fragment"]
+    if frag.status & MET_ENABLED and frag.status & CAND_BAD:
+        return ["status bit 13 with a bad candidate part"]
+    if kind != NORMAL or version not in (VERSION, VERSION_TIMING) or len(frag.beats) <= CANDIDATE_BLOCK + 1:
+        return []
+    words = words_of(frag.beats[CANDIDATE_BLOCK])
+    sums = words[1:3]
+    errors = []
+    if words[0] >> 24 != CANDIDATE_MARKER or words[0] & ~0xFF00000F or words[3]:
+        errors.append(f"candidate block beat 0 {' '.join(f'{w:08x}' for w in words)}")
+    if not frag.status & MET_ENABLED and any(sums):
+        errors.append(f"sum words {sums[0]:08x} {sums[1]:08x} without status bit 13")
+    if frag.status & MET_ENABLED and not all(w & SUM_ENABLE for w in sums):
+        errors.append(f"sum words {sums[0]:08x} {sums[1]:08x} without their enable bit under status bit 13")
+    if any(w & SUM_RESERVED for w in sums) or (sums[0] ^ sums[1]) & (SUM_ENABLE | SUM_ENABLE >> 1):
+        errors.append(f"sum words {sums[0]:08x} {sums[1]:08x} differ in reserved, enable or error bits")
     return errors
 
 

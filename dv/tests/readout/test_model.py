@@ -8,10 +8,12 @@ from gt_model.crc import crc16_bitwise
 from gt_model.events import LatencyBuffer, ReadoutModel, srp_flags
 from gt_model.fragments import (
     CAND_BAD, CAND_SINGLE, CLOSE_ERROR, CLOSE_MISSING, CLOSE_OK, CLOSE_TIMEOUT, EMPTY, FLAG_BAD, FLAG_SINGLE,
-    FLUSHED, Fragment, LOST, NORMAL, PRIM_BAD, PRIM_SINGLE, REJECTED, RENUMBERED, TriggerRecord, crc32_beats,
-    data_block, decide, flag_block, fragment, structure_errors, truncated, words_of, LinkResult,
+    FLUSHED, Fragment, LOST, MET_ENABLED, NORMAL, PRIM_BAD, PRIM_SINGLE, REJECTED, RENUMBERED, TriggerRecord,
+    beat, crc32_beats, data_block, decide, flag_block, fragment, injected_status, structure_errors, truncated,
+    words_of, LinkResult,
 )
 from gt_model.frames import OutputFrame
+from gt_model.met import MetSums, sum_word
 from gt_model.halo import PORTS as HALO_PORT_NAMES, HaloInputs, HaloWord, selective_flags
 from gt_model.readout import (
     FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, ReadoutLink, Slot, Suppression, out_of_time, packet, suppress,
@@ -85,12 +87,12 @@ async def fragment_layout(dut):
     assert (CAND_SINGLE, CAND_BAD, RENUMBERED) == (1 << 10, 1 << 11, 1 << 9)
     old = fragment(5, NORMAL, 1, 2, 0, [], version=0)
     assert words_of(old[0])[1] == 1 and structure_errors(Fragment(old)) == ["header version 0"]
-    for word, value in ((1, 1 << 12), (1, 1 << 24), (3, 1 << 29), (3, 1 << 31)):
+    for word, value in ((1, 1 << 12), (1, 1 << 24), (3, 1 << 30), (3, 1 << 31)):
         words = words_of(beats[0])
         words[word] |= value
         changed = [sum(w << (32 * k) for k, w in enumerate(words))]
         assert "header reserved bits set" in structure_errors(Fragment(changed + [beats[1]])), (word, value)
-    for bit in (CAND_SINGLE, CAND_BAD):
+    for bit in (CAND_SINGLE, CAND_BAD, MET_ENABLED):
         assert not structure_errors(Fragment(fragment(1, EMPTY, 0, 0, bit)))
     assert tail[1] == 0xF1000002 and tail[2] == 0 and tail[3] == 0
     assert tail[0] == zlib.crc32(beats[0].to_bytes(16, "little"))
@@ -237,8 +239,11 @@ def fake_frame(capture, xing, bunch, high_tower=None):
                       in_window=True)
     count = xing % 9
     words = [((4 * k + 1) << 11) | ((xing + k) & 0xFF) for k in range(count)] + [0] * (8 - count)
+    # sums enabled in two crossings of three, with a value and bits that tell the crossings apart
+    met = MetSums(enable=xing % 3 != 0, error=xing % 7 == 0, saturated_x=xing % 5 == 0, ex=1000 * xing - 5000,
+                  ey=-3 * xing - 1) if xing % 3 else MetSums()
     return SimpleNamespace(capture=capture, xing=xing, bunch=bunch, bc0_tag=bunch == 0, frame=out,
-                           classes=classes, clusters=SimpleNamespace(count=count, words=words))
+                           classes=classes, clusters=SimpleNamespace(count=count, words=words), met=met)
 
 
 def timeline(commands, count):
@@ -340,6 +345,74 @@ async def candidate_part_status(dut):
             assert words_of(event.beats[7])[0] == 0xC0000000 | event.record.count
             assert event.beats[5:7] == flag_block(event.record, event.decision)
     assert words_of(events[1].beats[7])[0] == 0xC0000000 and events[1].stored.count > 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def transverse_sums_in_fragments(dut):
+    """Sum words in the candidate block and status bit 13 from the record that the L1A reads, zero
+    with a bad candidate part, the checks that need no model, and the codeword select of INJECT."""
+    record = TriggerRecord(count=2, candidates=[0x1111, 0x2222] + [0] * 6,
+                           met_x=sum_word(1, 0, 1, -2), met_y=sum_word(1, 0, 0, 0x7FFFFF))
+    assert words_of(record.candidate_block()[0]) == [0xC0000002, 0xA0FFFFFE, 0x807FFFFF, 0]
+    assert record.met_status == MET_ENABLED == 1 << 13
+    record.status = CAND_SINGLE
+    assert words_of(record.candidate_block()[0])[1:3] == [0xA0FFFFFE, 0x807FFFFF]
+    record.status = CAND_BAD
+    assert record.candidate_block() == [0xC0000000, 0] and record.met_status == 0
+    assert TriggerRecord().candidate_block() == [0xC0000000, 0] and TriggerRecord().met_status == 0
+
+    # sum words against the header, on a normal fragment with the candidate block in place
+    def normal(status, words):
+        body = [0] * 6 + [beat([0xC0000000] + words + [0]), 0]
+        return Fragment(fragment(3, NORMAL, 1, 2, status, body))
+    enabled = [sum_word(1, 1, 0, 5), sum_word(1, 1, 1, -5)]
+    assert not structure_errors(normal(MET_ENABLED, enabled))
+    assert not structure_errors(normal(0, [0, 0]))
+    assert not structure_errors(normal(MET_ENABLED | CAND_SINGLE, enabled))
+    assert not structure_errors(normal(CAND_BAD, [0, 0]))
+    for status, words in ((0, enabled), (0, [0, 5]), (MET_ENABLED, [5, 5]), (MET_ENABLED, [enabled[0], 5]),
+                          (MET_ENABLED, [enabled[0], sum_word(1, 0, 0, 5)]),
+                          (MET_ENABLED, [enabled[0] | 1 << 24, enabled[1]]), (MET_ENABLED | CAND_BAD, [0, 0])):
+        assert structure_errors(normal(status, words)), (hex(status), [hex(w) for w in words])
+    for kind in (LOST, FLUSHED):
+        assert structure_errors(Fragment(fragment(1, kind, 0, 0, MET_ENABLED)))
+
+    # INJECT: one bit corrected, two make the part bad, WORD 3 and bits past 71 flip nothing
+    assert injected_status(5, 2, 7, 7) == CAND_SINGLE
+    assert injected_status(5, 2, 5, 40) == CAND_BAD
+    assert injected_status(5, 0, 0, 71) == injected_status(5, 1, 3, 4) == CAND_BAD
+    assert injected_status(5, 2, 9, 72) == injected_status(5, 1, 100, 9) == CAND_SINGLE
+    assert injected_status(5, 2, 72, 127) == injected_status(5, 3, 5, 40) == injected_status(5, 3, 5, 5) == 0
+    assert injected_status(1, 3, 5, 40) == PRIM_BAD and injected_status(2, 3, 6, 6) == FLAG_SINGLE
+    assert injected_status(0, 2, 5, 40) == injected_status(3, 2, 5, 40) == 0
+
+    # records at latency 10 carry the sums of their own crossing, not of the L1A crossing
+    latency = 10
+    commands = {i: L1A for i in range(40, 60)}
+    crossings, frames = timeline(commands, 200)
+    registers = RegisterTimeline([ApbAccess(900, True, REGS.address("L1B_LATENCY"), latency)], [], [(0, 10)])
+    overrides = {4: CAND_BAD, 5: CAND_SINGLE, 7: CAND_BAD}
+    model = ReadoutModel(crossings, frames, registers, [dict() for _ in range(32)], resets=[(0, 10)],
+                         status_overrides=overrides, end=3000).run()
+    by_xing = {f.xing: f for f in frames}
+    assert [e.kind for e in model.events] == [NORMAL] * 8 + [EMPTY] * 12
+    assert model.counters.l1b_single == 1 and model.counters.l1b_double == 2
+    differs = 0
+    for event in model.events:
+        read, own = by_xing[event.crossing.xing - latency].met, by_xing[event.crossing.xing].met
+        bad = event.ordinal in (4, 7)
+        assert (event.record.met_x, event.record.met_y) == ((0, 0) if bad else read.words), event.name
+        assert (event.stored.met_x, event.stored.met_y) == read.words
+        differs += read.words != own.words
+        status = words_of(event.beats[0])[3] >> 16
+        assert status & MET_ENABLED == (0 if bad or not read.enable else MET_ENABLED), event.name
+        if event.kind == NORMAL:
+            assert words_of(event.beats[7])[1:3] == [event.record.met_x, event.record.met_y]
+            assert not structure_errors(Fragment(event.beats)), event.name
+    assert differs == len(model.events)
+    enabled = [e for e in model.events if e.record.met_status]
+    assert any(e.kind == EMPTY for e in enabled) and any(e.kind == NORMAL for e in enabled)
+    assert any(e.kind == EMPTY and not e.record.met_status for e in model.events)
 
 
 def halo_frames(count, orbit_length, first_bunch=0, start=1000):
