@@ -47,6 +47,8 @@ class Setup:
     srp_high: int = 800
     halo_deadline: int = 2
     halo_enable: int = 0
+    # transverse-energy settings as TriggerConfig fields (met_enable, met_min, ...), reset values if None
+    met: dict = None
 
 
 async def configure_readout(env, setup):
@@ -65,7 +67,10 @@ async def configure_readout(env, setup):
 
 
 async def configure(env, setup):
-    await env.write_all(trigger_writes(trigger_config(setup.orbit_length, setup.srp_low, setup.srp_high)))
+    config = trigger_config(setup.orbit_length, setup.srp_low, setup.srp_high)
+    if setup.met:
+        config = config.with_changes(**setup.met)
+    await env.write_all(trigger_writes(config))
     await configure_readout(env, setup)
     if setup.warn:
         await env.write_reg("THROTTLE_WARN", **setup.warn)

@@ -1,6 +1,9 @@
 import cocotb
 
-from gt_model.fragments import CANDIDATE_BLOCK, NORMAL, TYPE_NAMES, VERSION, VERSION_TIMING, words_of
+from gt_model.fragments import (
+    CAND_BAD, CANDIDATE_BLOCK, EMPTY, MET_ENABLED, NORMAL, REJECTED, TYPE_NAMES, VERSION, VERSION_TIMING, words_of,
+)
+from gt_model.met import COEF_MAX, COEF_MIN
 from gt_model.showers import ShowerSource
 from gt_model.timing import L1A, RESYNC
 from harness import Run, Setup, configure, read_counters, run_seed
@@ -8,6 +11,10 @@ from plan import poisson_crossings, seeded
 from readout_env import SINK_HOLD, SINK_RANDOM, SINK_READY, ReadoutEnv
 
 SETTLE = 16
+XING_MASK = 0xFFFF
+SATURATED_ET = 70000
+# fragments that carry the status bits of the record that their L1A read
+WITH_RECORD = (NORMAL, EMPTY, REJECTED)
 
 
 def shower_marks(run, source, rng, medium=0.3):
@@ -91,6 +98,66 @@ def candidate_events(run):
             if e.observed is not None and e.observed.kind == NORMAL
             and e.observed.version in (VERSION, VERSION_TIMING) and len(e.observed.beats) > CANDIDATE_BLOCK + 1
             and words_of(e.observed.beats[CANDIDATE_BLOCK])[0] & 0xF]
+
+
+# transverse-energy sums
+
+def random_met(rng, enable=True, min_et=400):
+    return dict(
+        met_enable=enable,
+        met_min=rng.randrange(min_et),
+        met_shift=rng.randrange(16),
+        met_coef_x=tuple(rng.randint(COEF_MIN, COEF_MAX) for _ in range(32)),
+        met_coef_y=tuple(rng.randint(COEF_MIN, COEF_MAX) for _ in range(32)),
+    )
+
+
+def scatter_deposits(plan, rng, rate=0.4):
+    """Deposits on one to three towers in a share of all crossings, on even and odd towers by crossing so
+    that no tower peaks in two crossings running, now and then a saturated one."""
+    for position in range(1, len(plan.captures)):
+        if rng.random() >= rate:
+            continue
+        for _ in range(rng.randint(1, 3)):
+            tower = rng.randrange(position % 2, 32, 2)
+            et = SATURATED_ET if rng.random() < 0.05 else rng.randint(20, 20000)
+            plan.trigger.mark(position - 1, tower, et)
+
+
+def frame_of(run, xing, before):
+    """The expected trigger frame of a crossing tag, the last one captured before a cycle."""
+    frames = [f for f in run.trigger.frames if f.xing == xing and f.capture < before]
+    return frames[-1] if frames else None
+
+
+def sum_words(frag):
+    return words_of(frag.beats[CANDIDATE_BLOCK])[1:3]
+
+
+def check_sums(run):
+    """Status bit 13 and the sum words of every fragment against the frame that its L1A reads, the L1A
+    crossing less L1B_LATENCY. Returns failures and the events whose own crossing's sums differ."""
+    failures, differs = [], []
+    for e in run.model.events:
+        frag = e.observed
+        if frag is None or frag.kind not in WITH_RECORD or e.record is None:
+            continue
+        latency = run.registers.field("L1B_LATENCY", "VALUE", e.cycle)
+        read = frame_of(run, (e.crossing.xing - latency) & XING_MASK, e.cycle)
+        own = frame_of(run, e.crossing.xing, e.cycle + 64 * 8)
+        if read is None:
+            failures.append(f"{e.name}: no frame of the crossing it reads")
+            continue
+        expected = (0, 0) if e.record.status & CAND_BAD else read.met.words
+        if frag.status & MET_ENABLED != (MET_ENABLED if expected[0] >> 31 else 0):
+            failures.append(f"{e.name}: {TYPE_NAMES[frag.kind]} status {frag.status:#06x}, sums of crossing "
+                            f"{read.xing} {expected[0]:08x} {expected[1]:08x}")
+        if frag.kind == NORMAL and tuple(sum_words(frag)) != tuple(expected):
+            failures.append(f"{e.name}: sum words {sum_words(frag)[0]:08x} {sum_words(frag)[1]:08x}, crossing "
+                            f"{read.xing} gives {expected[0]:08x} {expected[1]:08x}")
+        if own is not None and own.met.words != read.met.words:
+            differs.append(e)
+    return failures, differs
 
 
 def summary(run):

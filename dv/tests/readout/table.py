@@ -33,6 +33,13 @@ TESTS += [
     top("readout_l1b_two_state", "test_l1b", seeds=[2], two_state="gt_top"),
     top("readout_candidates", "test_candidates", seeds=[1, 2]),
 ]
+# transverse-energy sums in the fragments, one entry per case
+MET_CASES = dict(sums="random_sums", enable="enable_mid_run", inject="injected_sum_errors", busy="empty_under_busy")
+TESTS += [
+    top(f"readout_met_{case}", "test_met", seeds=[1, 2] if case == "sums" else [1],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in MET_CASES.items()
+]
 TESTS += [
     top("readout_runs", "test_runs"),
     top("readout_throttle", "test_throttle"),
@@ -56,6 +63,16 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
     top(f"readout_throughput_long_{case}", "test_throughput", timeout=7200,
         env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
     for case, test in THROUGHPUT.items()
+]
+# the same traffic with the transverse-energy sums off and on, short in the default set and long when named
+MET_THROUGHPUT = dict(target="met_selective", off="met_unsuppressed")
+TESTS += [
+    top("readout_throughput_met", "test_throughput", timeout=1800, env=dict(ENV, COCOTB_TEST_FILTER="met_selective")),
+]
+TESTS += [] if not os.environ.get("READOUT_LONG") else [
+    top(f"readout_throughput_long_met_{case}", "test_throughput", timeout=10800,
+        env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
+    for case, test in MET_THROUGHPUT.items()
 ]
 TESTS += [
     top("readout_reset", "test_reset", seeds=[1, 2], two_state="gt_top"),
