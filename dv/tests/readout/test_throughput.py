@@ -2,20 +2,21 @@ import os
 
 import cocotb
 
-from gt_model.fragments import EMPTY, LOST
+from gt_model.fragments import EMPTY, LOST, MET_ENABLED
 from gt_model.showers import ShowerSource
 from harness import Setup, run_seed
-from scenarios import check_counters, summary, traffic_run
+from plan import seeded
+from scenarios import check_counters, check_sums, random_met, summary, traffic_run
 
 CROSSINGS = int(os.environ.get("READOUT_THROUGHPUT_CROSSINGS", "3000"))
 WARNING, BUSY = 1, 2
 OCCUPANCY_TARGET = 512
 
 
-async def throughput(dut, name, *, mode, minimal, salt, tail=260, started=None, **options):
+async def throughput(dut, name, *, mode, minimal, salt, tail=260, started=None, met=None, **options):
     """options go to traffic_run, and started(run) runs once the run has started."""
     setup = Setup(orbit_length=256, latency=100, zs_mode=mode, zs_normal=140, zs_minimal=minimal,
-                  rin_timeout=255)
+                  rin_timeout=255, met=met)
     seed = run_seed()
     options.setdefault("source", ShowerSource(seed * 31 + salt))
     run = await traffic_run(dut, setup, salt=salt, crossings=CROSSINGS, mean=48, stall=25, medium=0.0,
@@ -64,5 +65,45 @@ async def suppression_off(dut):
     """The same traffic unsuppressed: the throttle reaches BUSY and no L1A loses its fragment."""
     # queued unsuppressed fragments take up to about 800 crossings to drain
     throttle, _, run = await throughput(dut, "suppression off", mode=0, minimal=110, salt=63, tail=1100)
+    assert throttle >= BUSY, f"throttle only reached {throttle}"
+    assert run.kinds().get(LOST, 0) == 0
+
+
+async def with_and_without_sums(dut, name, **case):
+    """One case run twice on the same traffic, with the sums off and then on with random coefficients:
+    the throttle, the output high-water mark, the event types and the fragment lengths must not change."""
+    met = random_met(seeded(run_seed(), 64))
+    throttle, high_water, plain = await throughput(dut, name, **case)
+    figures = dict(throttle=throttle, high_water=high_water, kinds=plain.kinds(),
+                   lengths=[len(f.beats) for f in plain.fragments])
+    throttle, high_water, run = await throughput(dut, name + ", sums on", met=met, **case)
+    sums, _ = check_sums(run)
+    enabled = sum(1 for f in run.fragments if f.status & MET_ENABLED)
+    dut._log.info("sums on: MET_MIN %d, MET_SHIFT %d, %d of %d fragments with status bit 13",
+                  met["met_min"], met["met_shift"], enabled, len(run.fragments))
+    assert not sums, f"{len(sums)} sum mismatches, first: {sums[0]}"
+    assert enabled >= len(run.fragments) - run.kinds().get(LOST, 0) > 0
+    assert throttle == figures["throttle"], f"throttle reached {throttle}, {figures['throttle']} with the sums off"
+    assert high_water == figures["high_water"], \
+        f"high-water {high_water} beats, {figures['high_water']} with the sums off"
+    assert run.kinds() == figures["kinds"], f"event types {run.kinds()}, {figures['kinds']} with the sums off"
+    assert [len(f.beats) for f in run.fragments] == figures["lengths"], "fragment lengths changed"
+    return throttle, high_water, run
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def met_selective(dut):
+    """The target case with the transverse-energy sums off and on."""
+    throttle, high_water, _ = await with_and_without_sums(dut, "selective, minimal 110", mode=2, minimal=110,
+                                                          salt=61)
+    assert throttle <= WARNING, f"throttle reached {throttle}"
+    assert high_water < OCCUPANCY_TARGET, f"occupancy high-water {high_water} beats"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def met_unsuppressed(dut):
+    """The unsuppressed case with the sums off and on: BUSY, the same empty events and none lost."""
+    throttle, _, run = await with_and_without_sums(dut, "suppression off", mode=0, minimal=110, salt=63,
+                                                   tail=1100)
     assert throttle >= BUSY, f"throttle only reached {throttle}"
     assert run.kinds().get(LOST, 0) == 0
