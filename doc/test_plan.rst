@@ -609,6 +609,21 @@ fragment when its trailer is taken.
    * - version 2 fragment truncated at a resync
      - ``gt_evb_out_cov.c_fragment_version_two_truncated``
      - ``evb_full``, ``readout_timing_cases``
+   * - normal fragment with status bit 13, transverse-energy sums on
+     - ``gt_evb_out_cov.c_fragment_met_normal``
+     - ``readout_met_sums``
+   * - empty fragment with status bit 13
+     - ``gt_evb_out_cov.c_fragment_met_empty``
+     - ``readout_met_busy``
+   * - rejected fragment with status bit 13
+     - ``gt_evb_out_cov.c_fragment_met_rejected``
+     - ``readout_met_sums``
+   * - status bit 13 with a corrected candidate part
+     - ``gt_evb_out_cov.c_fragment_met_corrected``
+     - ``readout_met_inject``
+   * - candidate block with a non-zero sum
+     - ``gt_evb_out_cov.c_fragment_met_sums``
+     - ``readout_met_sums``, ``readout_throughput_met``
 
 Registers
 ---------
@@ -885,6 +900,23 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``readout_candidates``
    * - the spy buffer holds the whole spied fragment, candidate block included
      - ``readout_candidates``
+   * - words 1 and 2 of the candidate block and header status bit 13 of every normal, empty and
+       rejected fragment against the model's record of the crossing that the L1A reads (the L1A crossing
+       less ``L1B_LATENCY``, 100 crossings), with random coefficients, ``MET_MIN`` and ``MET_SHIFT``
+     - ``readout_met_sums``, ``readout_met_busy``
+   * - with the sums off, zero sum words and bit 13 clear in every fragment, and bit 13 never in a lost
+       or flushed fragment or beside a bad candidate part
+     - every ``readout_*`` test
+   * - ``MET_CFG.ENABLE`` cleared and set mid-orbit: bit 13 and the sum words follow the record read,
+       so L1As up to ``L1B_LATENCY`` crossings after each apply show the state before it
+     - ``readout_met_enable``
+   * - ``INJECT`` target 5 with ``WORD`` 2: a single error corrected, counted in ``L1B_ECC_SINGLE`` and
+       the sums kept; a double error giving zero candidates, zero sums, bit 11 and bit 13 clear, counted
+       in ``L1B_ECC_DOUBLE`` and raising ``IRQ_STATUS.ECC_DOUBLE``; ``WORD`` 3 flipping nothing
+     - ``readout_met_inject``
+   * - the throughput cases with the sums on give the throttle maximum, high-water mark, event types
+       and fragment lengths of the same traffic with the sums off
+     - ``readout_throughput_met``, ``readout_throughput_long_met_*``
    * - throughput at 1 MHz with 25% backpressure, the stress case and suppression off
      - ``readout_throughput_*``
    * - throughput with one calibration event without suppression every 512 crossings and the physics

@@ -14,7 +14,10 @@ module gt_evb_out_cov
   localparam int unsigned TypeLsb = 32 + 29;
   localparam int unsigned IncompleteBit = 96 + 16 + 8;
   localparam int unsigned TruncatedBit = 64;
+  localparam int unsigned CandSingleBit = 96 + 16 + 10;
   localparam int unsigned CandBadBit = 96 + 16 + 11;
+  localparam int unsigned MetEnabledBit = 96 + 16 + 13;
+  localparam int unsigned SumValueW = 24;
   localparam int unsigned CandBeat = 1 + 4 + 2;
   localparam int unsigned FirstBlockBeat = CandBeat + CAND_BLOCK_BEATS;
   localparam int unsigned VersionLsb = 32 + 25;
@@ -34,6 +37,8 @@ module gt_evb_out_cov
   logic                 timing_q;
   logic                 block_header;
   logic                 link_error;
+  logic                 met_enabled;
+  logic                 sum_beat;
 
   // header and trailer beats as taken by the sink
   assign taken   = m_axis_tvalid && m_axis_tready;
@@ -63,6 +68,11 @@ module gt_evb_out_cov
   // there has 0xB0 to 0xB3 in its top byte, since samples keep bit 15 clear.
   assign block_header = taken && normal_q && !m_axis_tlast && beat_q >= 4'(FirstBlockBeat)
       && m_axis_tdata[31:26] == BLOCK_MARKER[7:2];
+
+  // status bit 13 in a header, and beat 0 of the candidate block with a non-zero sum
+  assign met_enabled = header && m_axis_tdata[MetEnabledBit];
+  assign sum_beat = taken && normal_q && beat_q == 4'(CandBeat) && !m_axis_tlast
+      && (m_axis_tdata[32+:SumValueW] != '0 || m_axis_tdata[64+:SumValueW] != '0);
 
   always_comb begin
     link_error = 1'b0;
@@ -95,6 +105,18 @@ module gt_evb_out_cov
   c_fragment_cand_eight :
   cover property (taken && normal_q && beat_q == 4'(CandBeat) && !m_axis_tlast
                   && m_axis_tdata[31:24] == CAND_BLOCK_MARKER && m_axis_tdata[3:0] == 4'd8);
+
+  // transverse-energy sums
+  c_fragment_met_normal :
+  cover property (met_enabled && kind == EVENT_NORMAL);
+  c_fragment_met_empty :
+  cover property (met_enabled && kind == EVENT_EMPTY);
+  c_fragment_met_rejected :
+  cover property (met_enabled && kind == EVENT_REJECTED);
+  c_fragment_met_corrected :
+  cover property (met_enabled && kind == EVENT_NORMAL && m_axis_tdata[CandSingleBit]);
+  c_fragment_met_sums :
+  cover property (sum_beat);
 
   // channel timing
   c_fragment_version_two :
