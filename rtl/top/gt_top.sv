@@ -119,6 +119,7 @@ module gt_top
   gt_tpg_cfg_t                                                   csr_tpg_cfg;
   gt_tet_cfg_t                                                   csr_tet_cfg;
   gt_clu_cfg_t                                                   csr_clu_cfg;
+  gt_met_cfg_t                                                   csr_met_cfg;
   gt_srp_cfg_t                                                   csr_srp_cfg;
   gt_readout_cfg_t                                               csr_readout_cfg;
   logic             [     NUM_LINKS-1:0][CHANNELS_PER_TOWER-1:0] csr_force_mask_q;
@@ -139,6 +140,8 @@ module gt_top
   logic             [     NUM_LINKS-1:0]                         bxa_csr_mismatch;
   gt_hist_status_t                                               bxa_csr_hist_status;
   logic                                                          bxa_csr_delay_write;
+  logic                                                          bxa_csr_delay_apply;
+  logic                                                          csr_bxa_apply;
   logic             [     NUM_LINKS-1:0][           DELAY_W-1:0] bxa_csr_delay;
 
   gt_tower_et_t                                                  tpg_et;
@@ -157,6 +160,8 @@ module gt_top
 
   gt_candidates_t                                                clu_cand;
   logic                                                          clu_cand_valid;
+  gt_met_t                                                       met_sums;
+  logic                                                          met_sums_valid;
   logic             [  NUM_TT_LANES-1:0][       LINK_WORD_W-1:0] ttx_lane_data;
   logic             [     NUM_LANES-1:0]                         ttx_lane_valid;
 
@@ -302,6 +307,7 @@ module gt_top
       .csr_bxa_timing_cfg (csr_timing_cfg_q),
       .csr_bxa_cfg        (csr_bxa_capture_cfg),
       .csr_bxa_hist_start (csr_bxa_hist_start),
+      .csr_bxa_apply      (csr_bxa_apply),
       .lrx_bxa_rec        (lrx_bxa_rec),
       .lrx_bxa_rec_valid  (lrx_bxa_rec_valid),
       .bxa_capture        (bxa_capture),
@@ -310,6 +316,7 @@ module gt_top
       .bxa_csr_mismatch   (bxa_csr_mismatch),
       .bxa_csr_hist_status(bxa_csr_hist_status),
       .bxa_csr_delay_write(bxa_csr_delay_write),
+      .bxa_csr_delay_apply(bxa_csr_delay_apply),
       .bxa_csr_delay      (bxa_csr_delay)
   );
 
@@ -348,6 +355,17 @@ module gt_top
       .tpg_clu_prim_valid(tpg_prim_valid),
       .clu_cand          (clu_cand),
       .clu_cand_valid    (clu_cand_valid)
+  );
+
+  // transverse-energy sums
+  gt_met u_met (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .csr_met_cfg     (csr_met_cfg),
+      .tpg_met_et      (tpg_et),
+      .tpg_met_et_valid(tpg_et_valid),
+      .met_sums        (met_sums),
+      .met_sums_valid  (met_sums_valid)
   );
 
   // selective readout and halo ports
@@ -440,6 +458,8 @@ module gt_top
       .tet_ttx_valid (tet_sums_valid),
       .clu_ttx_cand  (clu_cand),
       .clu_ttx_valid (clu_cand_valid),
+      .met_ttx_sums  (met_sums),
+      .met_ttx_valid (met_sums_valid),
       .ttx_lane_data (ttx_lane_data),
       .ttx_lane_valid(ttx_lane_valid)
   );
@@ -593,9 +613,11 @@ module gt_top
       .csr_lrx_cfg         (csr_lrx_cfg),
       .csr_bxa_cfg         (csr_bxa_cfg),
       .csr_bxa_hist_start  (csr_bxa_hist_start),
+      .csr_bxa_apply       (csr_bxa_apply),
       .csr_tpg_cfg         (csr_tpg_cfg),
       .csr_tet_cfg         (csr_tet_cfg),
       .csr_clu_cfg         (csr_clu_cfg),
+      .csr_met_cfg         (csr_met_cfg),
       .csr_srp_cfg         (csr_srp_cfg),
       .csr_readout_cfg     (csr_readout_cfg),
       .csr_cal_cfg         (csr_cal_cfg),
@@ -612,6 +634,7 @@ module gt_top
       .bxa_csr_mismatch    (bxa_csr_mismatch),
       .bxa_csr_hist_status (bxa_csr_hist_status),
       .bxa_csr_delay_write (bxa_csr_delay_write),
+      .bxa_csr_delay_apply (bxa_csr_delay_apply),
       .bxa_csr_delay       (bxa_csr_delay),
       .srp_csr_halo_missing(srp_csr_halo_missing),
       .l1b_csr_events      (l1b_csr_events),
