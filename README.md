@@ -1,10 +1,11 @@
 # Giau-TRC
 
-Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crystal calorimeter towers. It takes 32 trigger links and 32 readout links, sends fixed-latency trigger primitives with quadrant sums, a total energy and its window bits on two trigger lanes and up to eight electron and photon candidates on a third, and builds one selectively zero-suppressed fragment per Level-1 accept on a 128-bit AXI4-Stream, with an amplitude-weighted time per readout channel that can flag or drop out-of-time channels. A calibration sequencer fires test pulses into the front ends in the orbit gaps and marks the events that read them out. The design is synthesizable SystemVerilog for one 384 MHz clock in ASAP7.
+Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crystal calorimeter towers. It takes 32 trigger links and 32 readout links, sends fixed-latency trigger primitives with quadrant sums, a total energy and its window bits on two trigger lanes, and up to eight electron and photon candidates with the two transverse-energy components of the tile on a third, and builds one selectively zero-suppressed fragment per Level-1 accept on a 128-bit AXI4-Stream, with an amplitude-weighted time per readout channel that can flag or drop out-of-time channels. A calibration sequencer fires test pulses into the front ends in the orbit gaps and marks the events that read them out. The design is synthesizable SystemVerilog for one 384 MHz clock in ASAP7.
 
 ```
  trigger links x32                                              trigger lanes x3
- ---> gt_lrx x32 -> gt_bxa -> gt_tpg -+-> gt_tet, gt_clu --+--> gt_ttx --->
+ ---> gt_lrx x32 -> gt_bxa -> gt_tpg -+-> gt_tet, gt_clu, -+--> gt_ttx --->
+                                      |   gt_met           |
                      (rings,          |                    |
                       histogram)      +-> gt_srp <-> halo ports x8
                                       |      |             |
@@ -21,7 +22,7 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 
 ## Release status
 
-Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then three items of the later work have been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
+Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then three items of the later work have been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
 
 ## Features
 
@@ -36,8 +37,9 @@ Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives 
 - Channel timing in every readout input: pedestal-subtracted amplitude and weighted sum per channel without division, a window in 1/32 of a sample, flag and suppress modes that never drop a channel judged at the minimal threshold, of a forced tower or of the force mask, a three-entry channel buffer, and timing words in version 2 fragments.
 - Four row builders that publish only after the readout energy filter has decided, and an output handler with CRC-32 trailers, backpressure and truncation at resync.
 - A calibration sequencer of eight steps (amplitude, tower mask, 1 to 255 pulses each), once or in a loop, that starts from the central system's ECR or resync, fires a test pulse at a programmable bunch every PERIOD orbits, keeps one calibration crossing pending DELAY crossings later, and marks the L1A in it as a calibration event, read out with its own suppression mode, never rejected by the filter and counted as read out, refused or missed.
+- Transverse-energy sums: per-tower signed coefficients, a tile threshold, exact sums of 16 shared multipliers over the crossing, rounding to nearest, a shift and a clamp to 24 bits with saturation, error and enable bits, on lane 2 at the primitives' latency and in every normal fragment.
 - A throttle with warning and busy levels that have hysteresis, and FULL and OUT_OF_SYNC states that hold until resync.
-- APB4 registers with one wait state, staging, active and last-applied copies, parity scrub with the last applied copy in use while a word is bad, error counters and a spy buffer.
+- APB4 registers with one wait state, staging, active and last-applied copies, a hold that keeps every staged word until it is cleared, parity scrub with the last applied copy in use while a word is bad, error counters and a spy buffer.
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture [doc/architecture.rst](doc/architecture.rst), the formal proofs [doc/formal.rst](doc/formal.rst), the test plan with its cover points [doc/test_plan.rst](doc/test_plan.rst), the layout [doc/layout.rst](doc/layout.rst), the register map [doc/registers.rst](doc/registers.rst) (generated, with the C header `sw/gt_regs.h`) and the review table [doc/design_review.rst](doc/design_review.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
 
