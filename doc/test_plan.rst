@@ -263,8 +263,28 @@ written in the test. The directed cases are one tower with each of the coefficie
 -2,048 and 2,047, exact half steps of both signs, every tower at 65,535 with the largest
 coefficients at shift 0 and 10, ``Et`` at ``MET_CFG.MIN`` and one above, a tower in error with both
 coefficients zero and with one non-zero at ``Et`` 0, the enable cleared and set at BC0, and a reset
-with crossings in flight. The points are taken in the stage that shifts and clamps an enabled
-crossing, except the setting changes, which are taken as the copies are loaded.
+with crossings in flight. The points of ``gt_met_cov`` are taken in the stage that shifts and clamps an
+enabled crossing, except the setting changes, which are taken as the copies are loaded.
+
+The directed cases of ``trigger_met`` are built from exact tower ``Et`` as in the cluster cases, and
+each also checks the model's sums against values worked by hand. The shadow hold is tested in
+``trigger_met_hold``, which checks on every crossing that the old or the new settings are used whole,
+and that half a geometry and a design that ignored the hold would both have changed the lanes.
+
+``trigger_met_random`` sends a random tile on every second crossing for 14 orbits of 64 crossings
+(showers, full-range and sparse tiles, towers near saturation, flat tiles, a lone saturated tower,
+towers at the threshold and exact half steps at the orbit's shift). New coefficients, threshold and
+shift are written mid-orbit in every orbit, some of them under the hold and some over a decoy set.
+One orbit has the sums off, and others hold the shift at 0 and 15 and every coefficient at its
+largest. Bunch mismatches, broken CRCs and an unlock put towers in error. Besides comparing lane 2,
+the test checks on the model's crossings that the sums equal numpy sums over whole arrays, that each
+of ten misreadings of the rules would have changed lane 2 (a floor, halves away from zero, an
+inclusive threshold, no clamp, saturation from towers without a coefficient or from no tower, the
+error bit from every tower or only from towers that take part, the enable ignored, and a shift one
+too large), and that each of thirteen cases was reached.
+
+The points of ``gt_top_met_cov`` are bound to ``gt_top`` and watch only its ports: the register
+writes, the applies in the cycle after a BC0 strobe and words 5 and 6 of lane 2.
 
 .. list-table::
    :header-rows: 1
@@ -275,28 +295,67 @@ crossing, except the setting changes, which are taken as the copies are loaded.
      - Tests
    * - clamp to 24 bits acted
      - ``gt_met_cov.c_clamp``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - saturation bit from a tower at 65,535 without a clamp
      - ``gt_met_cov.c_tower_saturated``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - error bit set
      - ``gt_met_cov.c_error``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - exact positive half step rounded
      - ``gt_met_cov.c_half_positive``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - exact negative half step rounded
      - ``gt_met_cov.c_half_negative``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - enable set at BC0
      - ``gt_met_cov.c_enable_set``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - enable cleared at BC0
      - ``gt_met_cov.c_enable_cleared``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
    * - coefficients changed at BC0
      - ``gt_met_cov.c_coefficients_change_at_bc0``
-     - ``met_unit``
+     - ``met_unit``, ``trigger_met``, ``trigger_met_random``
+   * - sum clamped to 24 bits
+     - ``gt_top_met_cov.c_met_clamped``
+     - ``trigger_met``, ``trigger_met_random``
+   * - saturated tower without a clamp
+     - ``gt_top_met_cov.c_met_saturated_unclamped``
+     - ``trigger_met``, ``trigger_met_random``
+   * - error bit set
+     - ``gt_top_met_cov.c_met_error_bit``
+     - ``trigger_met``, ``trigger_met_random``
+   * - negative sum
+     - ``gt_top_met_cov.c_met_negative_sum``
+     - ``trigger_met``, ``trigger_met_random``
+   * - ``MET_ENABLE`` cleared mid-run
+     - ``gt_top_met_cov.c_met_enable_cleared``
+     - ``trigger_met``, ``trigger_met_random``
+   * - ``MET_ENABLE`` set mid-run
+     - ``gt_top_met_cov.c_met_enable_set``
+     - ``trigger_met``, ``trigger_met_random``
+   * - coefficients or ``MET_CFG`` applied at BC0
+     - ``gt_top_met_cov.c_met_settings_applied``
+     - ``trigger_met``, ``trigger_met_random``
+   * - BC0 under the hold with staged words
+     - ``gt_top_met_cov.c_hold_apply_skipped``
+     - ``trigger_met_hold``
+   * - BC0 inside the coefficient burst under the hold
+     - ``gt_top_met_cov.c_hold_burst_across_bc0``
+     - ``trigger_met_hold``
+   * - first BC0 after the hold applies the words staged under it
+     - ``gt_top_met_cov.c_hold_released_apply``
+     - ``trigger_met_hold``, ``trigger_met_random``
+   * - taps or strip map staged under the hold across a BC0, then applied
+     - ``gt_top_met_cov.c_hold_taps_released``
+     - ``trigger_met_hold``
+   * - hold cleared in the apply cycle
+     - ``gt_top_met_cov.c_hold_cleared_in_apply_cycle``
+     - ``trigger_met_hold``
+   * - hold set in the apply cycle
+     - ``gt_top_met_cov.c_hold_set_in_apply_cycle``
+     - ``trigger_met_hold``
 
 Selective readout
 -----------------
@@ -674,6 +733,21 @@ fragment when its trailer is taken.
    * - version 2 fragment truncated at a resync
      - ``gt_evb_out_cov.c_fragment_version_two_truncated``
      - ``evb_full``, ``readout_timing_cases``
+   * - normal fragment with status bit 13, transverse-energy sums on
+     - ``gt_evb_out_cov.c_fragment_met_normal``
+     - ``readout_met_sums``
+   * - empty fragment with status bit 13
+     - ``gt_evb_out_cov.c_fragment_met_empty``
+     - ``readout_met_busy``
+   * - rejected fragment with status bit 13
+     - ``gt_evb_out_cov.c_fragment_met_rejected``
+     - ``readout_met_sums``
+   * - status bit 13 with a corrected candidate part
+     - ``gt_evb_out_cov.c_fragment_met_corrected``
+     - ``readout_met_inject``
+   * - candidate block with a non-zero sum
+     - ``gt_evb_out_cov.c_fragment_met_sums``
+     - ``readout_met_sums``, ``readout_throughput_met``
 
 Registers
 ---------
@@ -949,6 +1023,12 @@ The targets and invariants below are checked on every run of the tests named, ra
      - every ``trigger_*`` test on ``gt_trigger_tb``
    * - cluster finder model against the same rules on whole arrays, every seed count from 0 to 8
      - ``trigger_model``
+   * - lane 2 words 5 and 6 zero on every crossing while ``MET_ENABLE`` is clear, its reset value
+     - every ``trigger_*`` test on ``gt_trigger_tb``
+   * - sum latency of 32 cycles on lane 2 on every crossing, bad frames and unlocks included
+     - ``trigger_met``, ``trigger_met_hold``, ``trigger_met_random``
+   * - transverse-energy model against numpy sums on whole arrays and cases worked by hand
+     - ``trigger_model``
    * - FIR against ``scipy.signal.lfilter`` and the peak offset
      - ``trigger_model``, ``tpg_unit``
    * - configuration applied at BC0 without splitting a crossing
@@ -964,6 +1044,23 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``readout_candidates``
    * - the spy buffer holds the whole spied fragment, candidate block included
      - ``readout_candidates``
+   * - words 1 and 2 of the candidate block and header status bit 13 of every normal, empty and
+       rejected fragment against the model's record of the crossing that the L1A reads (the L1A crossing
+       less ``L1B_LATENCY``, 100 crossings), with random coefficients, ``MET_MIN`` and ``MET_SHIFT``
+     - ``readout_met_sums``, ``readout_met_busy``
+   * - with the sums off, zero sum words and bit 13 clear in every fragment, and bit 13 never in a lost
+       or flushed fragment or beside a bad candidate part
+     - every ``readout_*`` test
+   * - ``MET_CFG.ENABLE`` cleared and set mid-orbit: bit 13 and the sum words follow the record read,
+       so L1As up to ``L1B_LATENCY`` crossings after each apply show the state before it
+     - ``readout_met_enable``
+   * - ``INJECT`` target 5 with ``WORD`` 2: a single error corrected, counted in ``L1B_ECC_SINGLE`` and
+       the sums kept; a double error giving zero candidates, zero sums, bit 11 and bit 13 clear, counted
+       in ``L1B_ECC_DOUBLE`` and raising ``IRQ_STATUS.ECC_DOUBLE``; ``WORD`` 3 flipping nothing
+     - ``readout_met_inject``
+   * - the throughput cases with the sums on give the throttle maximum, high-water mark, event types
+       and fragment lengths of the same traffic with the sums off
+     - ``readout_throughput_met``, ``readout_throughput_long_met_*``
    * - throughput at 1 MHz with 25% backpressure, the stress case and suppression off
      - ``readout_throughput_*``
    * - throughput with one calibration event without suppression every 512 crossings and the physics
