@@ -79,7 +79,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
-| mutants | every row killed or proved equivalent, at most two waived | 62 live rows, 10 drawn from the cluster finder, 10 from the lines changed for channel timing and 12 from the lines of the calibration sequencer and the registered hand-offs: 52 killed by their tests, 9 proved equivalent (six by eqy, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), 1 waived (m31, whose equivalence `make formal` proves, with its reason in `dv/mutants/waivers.tsv`), and 2 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
+| mutants | every row killed or proved equivalent, at most two waived | 69 live rows of 76, the 12 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 59 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, 49 s, 71 s, 22 s and 33 s on a machine at a load average of about 15 | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 16 of 16 proofs pass (15 unbounded, `l1b_order` bounded at 12 cycles), the calibration sequencer's single pending record, test pulse and counter pulses (`cal_record`, `cal_pulse`, `cal_counters`) included, and all 11 cover runs reach their cases (6 min 29 s); the registered descriptor and close valid are in `l1b_order`, `l1b_classes`, `evb_slots` and `rin_slots` | `make formal` |
 | cells and area, full size | (reported) | 1,144,889 cells (243,429 registers), 294,520 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; `gt_cal` alone 1,025 cells and 212 registers; 1,132,577 cells and 239,969 registers before the calibration sequencer and the registered hand-offs | `make synth` |
@@ -104,6 +104,5 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - With a histogram window that ends at the last bunch of the orbit, auto-align applies its delays at the second BC0 after the run instead of the next one that the specification names. A probe of the calibration mask runs showed it (orbit 128, window start 0, two orbits, `HIST_STATUS` 0x2 and unchanged delays one crossing after the expected BC0). The mask runs now start their window mid-orbit, and no test in the suite covers the case.
 - The calibration mark that `gt_cal` gives `gt_l1b` leaves `gt_cal` one AND-OR gate after the crossing start of the timing broadcast, so in the block that path crosses `gt_tcd`, `gt_cal` and `gt_l1b` in one cycle, the kind of path that the registered descriptor and close valid removed from the event builder's inputs. Each unit layout times its part against the normal port budgets, and the port check does not follow the path through `gt_cal`. A register would need the crossing start one cycle ahead, which the timing broadcast does not give for a resync strobe away from phase 0.
-- Mutant m31 is waived rather than listed as proved. The proof `l1b_m31` (`make formal`) shows it equal to the product, but it was not split into the prove and search tasks that `make mutant-proofs` runs for a miter. The guard it changes in `gt_l1b_slots` is kept, and `l1b_flags` proves that it never holds a broadcast back, because a slot's flags are always committed before its broadcast.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
