@@ -67,7 +67,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing of every lane, candidates included (295, 475, 187, 294 and 474 crossings on five seeds, capture phases 5, 7, 2, 0 and 1; 123 crossings in each test of `trigger_lock` with errors and unlock) | `make test ONLY=trigger_top,trigger_lock` |
+| primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing of every lane, candidates included (295, 475, 187, 294 and 474 crossings on five seeds, capture phases 5, 7, 2, 0 and 1; 123 crossings in each test of `trigger_lock` with errors and unlock); the transverse-energy sums on lane 2 at the same latency on 891 of 891 crossings of each of five random seeds | `make test ONLY=trigger_top,trigger_lock,trigger_met_random` |
 | relock after a word slip | within 4 clean frames | locked again on the third clean frame with `UNLOCK_COUNT` 15 | `make test ONLY=trigger_lock` |
 | single corrupted frame | costs only its crossing | only that crossing differs from a clean run | `make test ONLY=trigger_lock` |
 | throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As over 23,635 crossings), the same as before the registered descriptor and close valid | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
@@ -79,7 +79,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
-| mutants | every row killed or proved equivalent, at most two waived | 69 live rows of 76, the 12 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 59 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO) | `make mutants`, `make mutant-proofs` |
+| mutants | every row killed or proved equivalent, at most two waived | 71 live rows of 78, the 14 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 61 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, 49 s, 71 s, 22 s and 33 s on a machine at a load average of about 15 | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 16 of 16 proofs pass (15 unbounded, `l1b_order` bounded at 12 cycles), the calibration sequencer's single pending record, test pulse and counter pulses (`cal_record`, `cal_pulse`, `cal_counters`) included, and all 11 cover runs reach their cases (6 min 29 s); the registered descriptor and close valid are in `l1b_order`, `l1b_classes`, `evb_slots` and `rin_slots` | `make formal` |
 | cells and area, full size | (reported) | 1,144,889 cells (243,429 registers), 294,520 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; `gt_cal` alone 1,025 cells and 212 registers; 1,132,577 cells and 239,969 registers before the calibration sequencer and the registered hand-offs | `make synth` |
@@ -92,7 +92,9 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 28 of 28 connections on the layouts above, with the descriptor of `gt_l1b` and the close valid of `gt_rin` leaving registers and held to the normal budget (`l1b_evb_desc` at 734.0 ps of 781.2 ps at WC); only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.2% of branches overall; `gt_cal` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.7% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 155 of 155 hit, those of the calibration sequencer and the histogram mask included | `make coverage` |
-| first correct fragment after resync | within 64 crossings | last beat of event 0 at 47.1 crossings, starting from FULL with an L1A in the resync crossing; 38.8 crossings before the registered descriptor, which shows the next descriptor two cycles after a pop, so each of the 71 two-beat flushed fragments ahead of event 0 takes a cycle more | `make test ONLY=readout_resync` |
+| first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
+| two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (72 of 72 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
+| throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 279 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
 
 The six long throughput runs were repeated on this tree, with the descriptor and the close valid registered, and gave the figures above again, fragment for fragment against the model. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
