@@ -93,7 +93,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.2% of branches overall; `gt_cal` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.7% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 155 of 155 hit, those of the calibration sequencer and the histogram mask included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
-| two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (72 of 72 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
+| two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (65 of 65 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
 | throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 279 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
 
 The six long throughput runs were repeated on this tree, with the descriptor and the close valid registered, and gave the figures above again, fragment for fragment against the model. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
