@@ -102,9 +102,9 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
 - The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (2.8 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.7 ps in `gt_rin`).
-- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded at 12 cycles, which reaches neither a full L1A FIFO nor a full run queue. Its cover run reaches a full run queue and a run merge in cycle 19. A deeper bound and an unbounded proof with lemmas on the run queue took longer than the 3 minutes allowed for one proof. Lost events and run merges are covered by `l1b_classes`, the Murphi models and simulation.
+- The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
-- With a histogram window that ends at the last bunch of the orbit, auto-align applies its delays at the second BC0 after the run instead of the next one that the specification names. A probe of the calibration mask runs showed it (orbit 128, window start 0, two orbits, `HIST_STATUS` 0x2 and unchanged delays one crossing after the expected BC0). The mask runs now start their window mid-orbit, and no test in the suite covers the case.
-- The calibration mark that `gt_cal` gives `gt_l1b` leaves `gt_cal` one AND-OR gate after the crossing start of the timing broadcast, so in the block that path crosses `gt_tcd`, `gt_cal` and `gt_l1b` in one cycle, the kind of path that the registered descriptor and close valid removed from the event builder's inputs. Each unit layout times its part against the normal port budgets, and the port check does not follow the path through `gt_cal`. A register would need the crossing start one cycle ahead, which the timing broadcast does not give for a resync strobe away from phase 0.
+- Auto-align delays staged after the apply of the BC0 that follows the run, which happens only for a histogram window that ends within a crossing of BC0, are loaded straight into the active copies, up to nine cycles after that apply. With such a window ending at bunch 0 and `CAPTURE_PHASE` 1 the specification asks for `BX_OFFSET` of at least 1, because the capture that ends the run is itself the BC0-tagged crossing. No test runs that setting.
+- Under a machine load of about 15 the proof `evb_out` took 616 s, past the 600 s that `formal/run.py` allows a proof, and the deep event-protocol model once went past its 300 s limit. Alone on the machine they take about 2 minutes and 83 s to 208 s.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
