@@ -82,10 +82,10 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | mutants | every row killed or proved equivalent, at most two waived | 71 live rows of 78, the 14 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 61 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, 49 s, 71 s, 22 s and 33 s on a machine at a load average of about 15 | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 16 of 16 proofs pass (15 unbounded, `l1b_order` bounded at 12 cycles), the calibration sequencer's single pending record, test pulse and counter pulses (`cal_record`, `cal_pulse`, `cal_counters`) included, and all 11 cover runs reach their cases (6 min 29 s); the registered descriptor and close valid are in `l1b_order`, `l1b_classes`, `evb_slots` and `rin_slots` | `make formal` |
-| cells and area, full size | (reported) | 1,144,889 cells (243,429 registers), 294,520 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits); largest array in flops 3,520 bits; `gt_cal` alone 1,025 cells and 212 registers; 1,132,577 cells and 239,969 registers before the calibration sequencer and the registered hand-offs | `make synth` |
-| setup slack, slow corner, 384 MHz | no negative slack | +403.1 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +801.5 ps by static timing with ideal clocks | `make synth` |
+| cells and area, full size | (reported) | 1,176,229 cells (249,166 registers), 299,491 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits), the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth`, and for `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=met` |
+| setup slack, slow corner, 384 MHz | no negative slack | +367.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +797.9 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
-| equivalence, synthesized netlist against the RTL | proved | equivalent on this tree's RTL, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 7 minutes with the machine to itself; the first attempt, beside layout and simulation jobs, ran out of memory and gave no answer | `make equiv` |
+| equivalence, synthesized netlist against the RTL | proved | equivalent on this tree's RTL, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 20 minutes beside layout, CI and simulation jobs, at about 15 GB | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree's RTL (`make synth` above): every control output, the test-pulse valid included, known in reset and in the 200 cycles after it (`gls_reset`, 2 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 16 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 13 minutes) pass; a first run of `gls_short` was stopped by the kernel for memory while other jobs ran, and passed when run again; `gls_readout` was not run | `make gls` (these three entries, with `dv/run.py -j 1 --only`) |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
