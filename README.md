@@ -90,8 +90,8 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 28 of 28 connections on the layouts above, with the descriptor of `gt_l1b` and the close valid of `gt_rin` leaving registers and held to the normal budget (`l1b_evb_desc` at 734.0 ps of 781.2 ps at WC); only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
-| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 99.2% of branches overall; `gt_cal` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.7% (`gt_bxa`) | `make coverage` |
-| cover points of the test plan | every point hit | 155 of 155 hit, those of the calibration sequencer and the histogram mask included | `make coverage` |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.4% of lines and 98.9% of branches overall; `gt_met` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
+| cover points of the test plan | every point hit | 176 of 176 hit, those of the transverse-energy sums, the shadow hold and the sum words in the fragments included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
 | two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (65 of 65 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
 | throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 279 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
