@@ -36,10 +36,12 @@ ifeq ($(PNR_TOP),gt_rin)
   export CORE_ASPECT_RATIO = 1.6
 endif
 
-# a smaller die shortens the clock tree, whose latency the input ports' hold has to cover
+# A smaller die shortens the clock tree, whose latency the input ports' hold has to cover.
+# At 65 percent and a density of 0.70, global routing of the output handler that sends a
+# header in the cycle it takes a descriptor stopped on congestion, so the die is a little larger.
 ifeq ($(PNR_TOP),gt_evb)
-  export CORE_UTILIZATION = 65
-  export PLACE_DENSITY = 0.70
+  export CORE_UTILIZATION = 60
+  export PLACE_DENSITY = 0.65
 endif
 
 # A builder's write data into a block FIFO macro met hold by 20 ps at repair and missed it
