@@ -37,8 +37,9 @@ ifeq ($(PNR_TOP),gt_rin)
 endif
 
 # A smaller die shortens the clock tree, whose latency the input ports' hold has to cover.
-# At 65 percent and a density of 0.70, global routing of the output handler that sends a
-# header in the cycle it takes a descriptor stopped on congestion, so the die is a little larger.
+# At 65 percent and a density of 0.70, global routing of the RTL with the transverse-energy
+# words and the header sent in the cycle of its descriptor stopped on congestion, so the die is
+# a little larger.
 ifeq ($(PNR_TOP),gt_evb)
   export CORE_UTILIZATION = 60
   export PLACE_DENSITY = 0.65
