@@ -26,7 +26,7 @@ A missing report, section or figure, a line that cannot be read and a check that
 Units
 -----
 
-Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units, and for ``gt_cal`` that of its own synthesis. All thirteen fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
+Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units, and for ``gt_cal`` and ``gt_met`` that of their own synthesis. All fourteen fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -56,6 +56,10 @@ Every unit type is synthesized alone, and the cell counts below are those of the
      - 4,828
      -
      - output lanes with CRC-16
+   * - gt_met
+     - 15,593
+     -
+     - transverse-energy sums, 16 multipliers shared over the crossing
    * - gt_rin
      - 6,579
      - 1
@@ -117,13 +121,13 @@ Configuration
      - ``fake.*``
      - the kit has no GDS for the macros, so they stay empty cells in the final GDS
    * - ``CORE_UTILIZATION``
-     - 50, gt_rin 40, gt_evb 65, gt_tpg 35
+     - 50, gt_rin 40, gt_evb 60, gt_tpg 35
      - see the notes below
    * - ``CORE_ASPECT_RATIO``
      - 1, gt_rin 1.6
      - the derandomizer macro is 84 um tall
    * - ``PLACE_DENSITY``
-     - 0.60, gt_evb 0.70, gt_tpg 0.50
+     - 0.60, gt_evb 0.65, gt_tpg 0.50
      - see the notes below
    * - ``CORE_MARGIN``
      - 2 um
@@ -2007,6 +2011,215 @@ The port check on these thirteen layouts passes for all 28 connections. The desc
      - equivalent
 
 ``gt_cal`` takes 1,743 cells after layout. It states no launching latency, so its inputs are timed with the chip figures. The least hold margins at BC are now 2.8 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.7 ps in ``gt_rin``.
+
+Layout of the transverse-energy RTL
+-----------------------------------
+
+All fourteen units were laid out on the RTL of commit 4258151, which holds ``gt_met``, the sum words of lane 2 in ``gt_ttx``, the sums in the candidate part of ``gt_l1b``, their words and status bit in ``gt_evb``, the shadow hold and the transverse-energy settings in ``gt_csr``, the fixed auto-align apply in ``gt_bxa``, the calibration crossing that ``gt_cal`` sends from registers, and the descriptor without a bubble with its two-entry read-ahead. The later commits of this tree change no RTL. Thirteen units ran in one ``make pnr`` on four threads on commit 8f43688, whose RTL differs only in ``gt_l1b_events``, which none of them holds, and ``gt_l1b`` and ``gt_evb`` ran with ``make pnr-unit`` on commit 4258151 beside it, on a machine shared with simulation, CI and equivalence jobs. In the first attempt global routing of ``gt_evb`` stopped on congestion (GRT-0232, 4 percent of the die above what detailed routing can fill) at a core utilization of 65 percent and a placement density of 0.70. In the second attempt, at 60 percent and 0.65 (now in ``pnr/config.mk``), ``gt_evb`` passes. Every unit passes ``pnr/check.py``, and every routed netlist was proved equal to its RTL.
+
+The port check on these fourteen layouts passes for all 33 connections that it now follows. Besides the 28 of the previous set, it times the inputs of a unit with a launching latency that another unit drives at the chip figures (50 ps and 781.2 ps), which adds the calibration crossing of ``gt_cal`` into ``gt_l1b`` (earliest at 93.3 ps at BC, latest at 236.1 ps at WC, both from registers), the sums of ``gt_met`` into ``gt_l1b`` (127.9 ps and 286.3 ps) and the slot broadcast of ``gt_l1b`` into ``gt_evb``. The descriptor of ``gt_l1b`` with its read-ahead arrives at ``gt_evb`` at 718.0 ps at WC against 781.2 ps. The least margins are 8.6 ps early at BC on ``rin_evb_rd_data`` and 26.4 ps late at WC on ``csr_readout_cfg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 8 7 7 7 7 5 6 6 9
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - ``gt_tcd``
+     - 1,623
+     - 0
+     - 197
+     - 82
+     - 548.5
+     - 29.2
+     - 778.7
+     - 17.5
+     - 0
+     - yes
+     - 1.1
+     - equivalent
+   * - ``gt_lrx``
+     - 1,625
+     - 0
+     - 239
+     - 58
+     - 1490.5
+     - 38.7
+     - 1653.5
+     - 19.2
+     - 0
+     - yes
+     - 1.2
+     - equivalent
+   * - ``gt_tet``
+     - 6,137
+     - 0
+     - 765
+     - 73
+     - 869.8
+     - 39.7
+     - 1339.4
+     - 18.2
+     - 0
+     - yes
+     - 1.4
+     - equivalent
+   * - ``gt_ttx``
+     - 8,722
+     - 0
+     - 1,094
+     - 70
+     - 1353.7
+     - 65.5
+     - 1610.8
+     - 19.7
+     - 0
+     - yes
+     - 1.2
+     - equivalent
+   * - ``gt_cal``
+     - 1,755
+     - 0
+     - 218
+     - 70
+     - 780.5
+     - 25.7
+     - 1307.1
+     - 19.5
+     - 0
+     - yes
+     - 1.1
+     - equivalent
+   * - ``gt_met``
+     - 24,771
+     - 0
+     - 3,079
+     - 69
+     - 716.6
+     - 61.5
+     - 1423.4
+     - 19.0
+     - 0
+     - yes
+     - 3.9
+     - equivalent
+   * - ``gt_rin``
+     - 14,438
+     - 1
+     - 3,430
+     - 44
+     - 532.5
+     - 62.7
+     - 767.9
+     - 8.6
+     - 0
+     - yes
+     - 1.5
+     - equivalent
+   * - ``gt_srp``
+     - 37,553
+     - 0
+     - 4,691
+     - 67
+     - 817.3
+     - 65.8
+     - 1327.8
+     - 7.2
+     - 0
+     - yes
+     - 5.8
+     - equivalent
+   * - ``gt_clu``
+     - 40,030
+     - 0
+     - 5,150
+     - 60
+     - 682.9
+     - 59.0
+     - 1370.2
+     - 14.0
+     - 0
+     - yes
+     - 3.9
+     - equivalent
+   * - ``gt_l1b``
+     - 84,584
+     - 20
+     - 61,241
+     - 54
+     - 409.8
+     - 48.0
+     - 1175.5
+     - 28.0
+     - 0
+     - yes
+     - 15.9
+     - equivalent
+   * - ``gt_csr``
+     - 187,505
+     - 2
+     - 30,155
+     - 58
+     - 415.1
+     - 67.5
+     - 1166.9
+     - 5.1
+     - 0
+     - yes
+     - 9.3
+     - equivalent
+   * - ``gt_evb``, second attempt
+     - 298,705
+     - 8
+     - 58,108
+     - 78
+     - 599.1
+     - 106.3
+     - 952.0
+     - 48.4
+     - 0
+     - yes
+     - 53.1
+     - equivalent
+   * - ``gt_bxa``
+     - 244,225
+     - 1
+     - 34,995
+     - 63
+     - 332.0
+     - 65.3
+     - 705.3
+     - 14.7
+     - 0
+     - yes
+     - 28.0
+     - equivalent
+   * - ``gt_tpg``
+     - 338,312
+     - 0
+     - 45,426
+     - 44
+     - 561.9
+     - 42.1
+     - 1227.2
+     - 14.7
+     - 0
+     - yes
+     - 72.6
+     - equivalent
+
+``gt_met`` takes 24,771 cells after layout, from 15,593 in its own synthesis, with 61.5 ps of hold slack at WC and 19.0 ps at BC. The least hold margins at BC are now 5.1 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.6 ps in ``gt_rin``.
 
 Not run
 -------
