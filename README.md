@@ -89,7 +89,8 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree's RTL (`make synth` above): every control output, the test-pulse valid included, known in reset and in the 200 cycles after it (`gls_reset`, 2 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 16 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 13 minutes) pass; a first run of `gls_short` was stopped by the kernel for memory while other jobs ran, and passed when run again; `gls_readout` was not run | `make gls` (these three entries, with `dv/run.py -j 1 --only`) |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 28 of 28 connections on the layouts above, with the descriptor of `gt_l1b` and the close valid of `gt_rin` leaving registers and held to the normal budget (`l1b_evb_desc` at 734.0 ps of 781.2 ps at WC); only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
+| unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
+| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 33 of 33 connections on the layouts above, now with the calibration crossing from registers of `gt_cal` (latest at 236.1 ps at WC), the sums of `gt_met` and the slot broadcast into `gt_evb`; the descriptor with its read-ahead reaches `gt_evb` at 718.0 ps of 781.2 ps at WC; only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.4% of lines and 98.9% of branches overall; `gt_met` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 176 of 176 hit, those of the transverse-energy sums, the shadow hold and the sum words in the fragments included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
