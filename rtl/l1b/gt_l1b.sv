@@ -6,10 +6,10 @@ module gt_l1b
     parameter  int unsigned RUN_QUEUE_DEPTH = RUN_DEPTH,
     localparam int unsigned FifoEntryAddrW  = $clog2(FIFO_DEPTH)
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  gt_timing_t                         tcd_timing,
-    input  gt_throttle_e                       tcd_throttle,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  gt_timing_t                          tcd_timing,
+    input  gt_throttle_e                        tcd_throttle,
     // calibration crossing, and the outcome of its L1A
     input  gt_cal_crossing_t                    cal_l1b_crossing,
     output gt_cal_outcome_t                     l1b_cal_outcome,
@@ -40,12 +40,12 @@ module gt_l1b
     output logic                                l1b_evb_desc_valid,
     input  logic                                evb_l1b_desc_pop,
     // throttle inputs and status
-    output logic            [        SLOT_W:0] l1b_tcd_open_slots,
-    output logic            [FifoEntryAddrW:0] l1b_tcd_fifo_count,
-    output logic                               l1b_tcd_lost,
-    output logic                               l1b_tcd_runs_full,
-    output gt_l1b_events_t                     l1b_csr_events,
-    output logic            [     EVENT_W-1:0] l1b_csr_next_event
+    output logic             [        SLOT_W:0] l1b_tcd_open_slots,
+    output logic             [FifoEntryAddrW:0] l1b_tcd_fifo_count,
+    output logic                                l1b_tcd_lost,
+    output logic                                l1b_tcd_runs_full,
+    output gt_l1b_events_t                      l1b_csr_events,
+    output logic             [     EVENT_W-1:0] l1b_csr_next_event
 );
 
   gt_cal_mark_t cal_l1b_mark;

@@ -415,13 +415,13 @@ package gt_pkg;
 
   // calibration settings, applied copies from the register block
   typedef struct packed {
-    logic [CAL_STEPS_FIELD_W-1:0]       steps;
-    logic                               loop_enable;
-    logic [1:0]                         zs_mode;
-    logic [CAL_PERIOD_W-1:0]            period;
-    logic [BUNCH_W-1:0]                 fire_bunch;
-    logic [CAL_DELAY_W-1:0]             delay;
-    gt_cal_step_cfg_t [CAL_STEPS-1:0]   step;
+    logic [CAL_STEPS_FIELD_W-1:0]     steps;
+    logic                             loop_enable;
+    logic [1:0]                       zs_mode;
+    logic [CAL_PERIOD_W-1:0]          period;
+    logic [BUNCH_W-1:0]               fire_bunch;
+    logic [CAL_DELAY_W-1:0]           delay;
+    gt_cal_step_cfg_t [CAL_STEPS-1:0] step;
   } gt_cal_cfg_t;
 
   // what a calibration event carries into its fragment, 23 bits of the calibration word
@@ -472,19 +472,19 @@ package gt_pkg;
   } gt_cal_events_t;
 
   typedef enum logic [1:0] {
-    TIME_OFF      = 2'd0,
-    TIME_FLAG     = 2'd1,
-    TIME_SUPPRESS = 2'd2,
+    TIME_OFF          = 2'd0,
+    TIME_FLAG         = 2'd1,
+    TIME_SUPPRESS     = 2'd2,
     TIME_SUPPRESS_ALT = 2'd3
   } gt_time_mode_e;
 
   // channel timing settings of one event
   typedef struct packed {
-    gt_time_mode_e             mode;
-    logic [TIME_WINDOW_W-1:0]  window_low;
-    logic [TIME_WINDOW_W-1:0]  window_high;
-    logic [SAMPLE_W-1:0]       pedestal;
-    logic [TIME_AMP_W-1:0]     amp_min;
+    gt_time_mode_e            mode;
+    logic [TIME_WINDOW_W-1:0] window_low;
+    logic [TIME_WINDOW_W-1:0] window_high;
+    logic [SAMPLE_W-1:0]      pedestal;
+    logic [TIME_AMP_W-1:0]    amp_min;
   } gt_time_cfg_t;
 
   // readout-path configuration

@@ -47,7 +47,7 @@ module gt_rin_derand
   logic                                 read_double_s2;
 
   // the codeword select concerns the latency buffer only
-  logic unused_inject_word;
+  logic                                 unused_inject_word;
   assign unused_inject_word = ^csr_inject.word;
 
   // error injection on the next write, once per request
