@@ -19,7 +19,7 @@ Clock, reset and crossings
 
 There is one clock, ``clk``, at 384 MHz. A bunch crossing is exactly 8 cycles. ``rst_n`` is an asynchronous active-low reset whose release is synchronized internally, so logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
 
-While reset is asserted and in the cycle it is released, no port accepts a transfer: ``pready``, ``m_axis_tvalid`` and both trigger lane valids are low, and the link, halo and fast-command inputs are ignored. Reset clears every control state, counter, FIFO pointer, slot and histogram run, and returns every register to its reset value. RAM contents are not cleared. A RAM word that has not been written since reset never reaches an output or a decision (see `Latency buffer`_). There is one clock domain, so reset of the whole block is the only reset.
+While reset is asserted and in the cycle it is released, no port accepts a transfer: ``pready``, ``m_axis_tvalid``, ``ldq_axis_tvalid`` and both trigger lane valids are low, and the link, halo and fast-command inputs are ignored. Reset clears every control state, counter, FIFO pointer, slot and histogram run, and returns every register to its reset value. RAM contents are not cleared. A RAM word that has not been written since reset never reaches an output or a decision (see `Latency buffer`_). There is one clock domain, so reset of the whole block is the only reset.
 
 The first fast-command strobe after reset starts crossing 0 at phase 0. From then on the phase counter runs 0 to 7 freely, and a crossing begins at every phase 0. Each crossing has a bunch count, an orbit count and a 16-bit crossing count (incremented by one per crossing, wrapping). These hold from the first cycle of the crossing to its last. The rules that change them are in `Timing and fast commands`_.
 
@@ -170,8 +170,24 @@ Top-level ports
      - 32
      - out
      - towers whose front ends inject, tower ``t`` in bit ``t``, of the latest firing, held until the next one, reset 0
+   * - ``ldq_axis_tdata``
+     - 32
+     - out
+     - local-DAQ word (`Local-DAQ port`_)
+   * - ``ldq_axis_tlast``
+     - 1
+     - out
+     - last word of a fragment
+   * - ``ldq_axis_tvalid``
+     - 1
+     - out
+     - word valid
+   * - ``ldq_axis_tready``
+     - 1
+     - in
+     - local DAQ ready
 
-The stream holds ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` stable while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low, and never lowers ``m_axis_tvalid`` before the beat is taken.
+The stream holds ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` stable while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low, and never lowers ``m_axis_tvalid`` before the beat is taken. The local-DAQ stream follows the same rules for ``ldq_axis_tdata`` and ``ldq_axis_tlast``.
 
 ``tp_valid_o`` is high in the fourth cycle after the strobe of the firing crossing at the ports (phase 4 at the ports), and ``tp_amplitude_o`` and ``tp_tower_mask_o`` take the values of the firing in that same cycle. All three come straight from registers.
 
@@ -853,6 +869,42 @@ Trailer beat:
 
 Every L1A gives exactly one fragment, in L1A order, with consecutive event numbers since the last resync or ECR.
 
+Local-DAQ port
+--------------
+
+The local-DAQ port sends a copy of selected fragments to a local DAQ, such as a calibration or monitoring computer, on a 32-bit AXI4-Stream master port (``ldq_axis_tdata``, ``ldq_axis_tlast``, ``ldq_axis_tvalid`` and ``ldq_axis_tready``) in the core clock. The main port stays the lossless path in every run. The local port never slows it, so the main stream, the throttle and every other output are the same whatever the local port does, and a selected fragment that does not fit the local buffer is dropped whole and counted.
+
+Every beat transferred on the main port (``m_axis_tvalid`` and ``m_axis_tready`` high) is seen by the local-DAQ logic, a trailer marked truncated included. The first beat transferred after reset and the first after each beat with ``tlast`` is a header. A copy is the fragment exactly as the main port sent it. Beat ``b`` of a fragment gives four words on the local port, word 0 (``tdata[31:0]``) first, and ``ldq_axis_tlast`` is high with word 3 of the trailer beat, so ``zlib.crc32`` of the local words in order, each taken as four little-endian bytes, up to the trailer, equals trailer word 0 as on the main port. The port has no ``tkeep``, because every word is whole.
+
+Selection
+~~~~~~~~~
+
+``LDQ_CFG`` holds an enable, one select bit per kind of fragment and a 16-bit prescale. A fragment is a calibration fragment when header status bit 12 is set, whatever its type, and otherwise of the kind given by its type (normal, empty, rejected, lost or flushed). A normal fragment without status bit 12 is a physics normal fragment. Types 5 to 7 do not occur and are never selected. A fragment is selected when ``ENABLE`` is set and:
+
+* it is a calibration fragment and ``SEL_CAL`` is set, or
+* it is a physics normal fragment, ``SEL_NORMAL`` is set and ``n mod P`` is 0, where ``P`` is ``PRESCALE`` (0 acts as 1) and ``n`` is the number of physics normal fragments whose headers were transferred on the main port before this one since the later of reset and the last write of ``LDQ_CFG``, or
+* it is an empty, rejected, lost or flushed fragment and the bit of its kind is set.
+
+``n`` counts every physics normal fragment on the main port, whether the port is enabled, ``SEL_NORMAL`` set or the fragment admitted, so the selection can be reproduced from the main stream since the last write. Every write of ``LDQ_CFG`` restarts the count, whatever its data and strobes. The settings in force when the header is transferred decide for the whole fragment, so a write in the middle of a fragment never splits it. A write whose access completes in cycle ``W`` (``pready`` high) is in force, and has restarted the count, for every header transferred in cycle ``W`` or later. Clearing ``ENABLE`` stops new copies from the next header, the copy in progress is completed, and the fragments already buffered still leave the port. Setting it starts copies at the next header.
+
+Admission and buffer
+~~~~~~~~~~~~~~~~~~~~
+
+The buffer holds 1,024 beats. A fragment is stored from an even beat position, so a fragment of ``L`` beats needs ``S = 2 ceil(L / 2)`` beats of it. The fill is the number of beats that admitted fragments hold or still reserve. A selected fragment with the length ``L`` of its header word 3 is admitted when the fill plus ``S`` is at most 1,024, and its ``S`` beats are then reserved. It is then written whole, and it adds one to ``LDQ_COPIED``. A selected fragment that does not fit is not written at all. It adds one to ``LDQ_DROPPED`` and raises ``IRQ_STATUS.LDQ_DROP``. The local port therefore never carries a partial fragment other than the copy of a main fragment truncated by a resync. The local DAQ finds a drop from ``LDQ_DROPPED`` and from the event numbers.
+
+Beats ``2j`` and ``2j + 1`` of a fragment (beat 0 is the header) form a pair, and the pair's two beats leave the fill when the last of its words has been taken on the local port. A fragment truncated by a resync sends fewer beats than its header gives, and the part of its reservation beyond its own ``S`` for the beats actually sent leaves the fill when its trailer has reached the buffer, within 4 cycles of the trailer's transfer on the main port. The decision for a header transferred in cycle ``T`` is made with the fill of cycle ``T + 1``, which counts every release of cycle ``T`` and earlier. A fragment whose ``S`` is exactly the room left is therefore admitted when the local port is stopped, and one beat more is dropped.
+
+While ``ldq_axis_tready`` is high and a word of an admitted fragment that has reached the buffer is waiting, the port sends one word every cycle, across fragment boundaries too. A fragment may begin to leave before its trailer has been transferred on the main port. A beat transferred on the main port in cycle ``T`` reaches the buffer by cycle ``T + 4``. When the buffer holds nothing ahead of a pair and ``ldq_axis_tready`` is high, word 0 of the pair is presented on the local port at most 8 cycles after the transfer of its second beat, or of its first beat alone when that is the trailer.
+
+``LDQ_STATUS.FILL`` shows the fill and ``HIGH_WATER`` the largest fill since reset or since the last write of ``LDQ_STATUS``. A write of ``LDQ_STATUS``, of any value, clears ``HIGH_WATER``, which from the next cycle on is the largest fill seen since. ``LDQ_COPIED`` and ``LDQ_DROPPED`` are 32 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
+
+Resync and reset
+~~~~~~~~~~~~~~~~
+
+A resync does not clear the local buffer, because every fragment in it has already left the main port. The copy of a fragment truncated on the main port is truncated identically, and the flushed fragments after it are selected by ``SEL_FLUSHED``. On the local port the fragments of the new sequence follow the ones still buffered, at most 1,024 beats, which is 4,096 words and 4,096 cycles (512 crossings) without backpressure. The recovery target is met on the main port.
+
+A reset clears the buffer, the reservations, the prescale count, ``LDQ_STATUS`` and both counters, and returns ``LDQ_CFG`` to its reset value (disabled, every select bit clear, prescale 1). ``ldq_axis_tvalid`` is low in reset and in the cycle reset is released, and after reset it stays low until a fragment is admitted.
+
 Throttle
 --------
 
@@ -914,12 +966,16 @@ While ``CTRL.SHADOW_HOLD`` is set, no BC0 applies any staged word, and the first
 
 Every active word carries a parity bit. A scrubber checks one active word per cycle in address order. A word with bad parity is reloaded from its last applied copy, which counts in ``PARITY_STATUS`` and raises ``IRQ_STATUS.PARITY``. A staged value that has not been applied is never used for a repair. In every cycle in which an active word has bad parity, the units are given its last applied copy in its place, so a corrupted value is never copied into the trigger pipeline at the BC0-tagged crossing nor into a slot broadcast. An apply replaces a corrupted word with the staged value as it replaces any other. A read of the active address returns the active copy as stored, with the corrupted bit, until the scrubber has reloaded it.
 
+``LDQ_CFG`` is a shadowed word whose apply is the write. A write loads its staging copy, its active copy and its last applied copy together, so the value is in force from the write on (`Selection`_), ``CTRL.SHADOW_HOLD`` has no effect on it, and the apply at BC0 loads the same value again. A write that meets an apply or a repair of the word in the same cycle is in force as any other write. Its active copy carries parity, is scrubbed and is read at its address plus 0x8000 as for every other shadowed word.
+
 Error counters are 16 bits, saturate and clear on ``CMD.COUNTER_CLEAR``, which also clears ``PARITY_STATUS.COUNT`` and the occupancy high-water mark. Status bits marked W1C clear when written with 1. Where requests meet in one cycle the outcome is:
 
 * a W1C write and an event that sets the same bit leave the bit set,
 * a counter clear and a counted event leave the counter at zero,
 * an auto-align delay write and a software write to ``LINK_DELAY`` leave the bytes that software wrote, and the other bytes from auto-align,
 * ``CMD.SPY_ARM`` and a stream beat restart the spy, and the beat is not stored.
+* a write of ``LDQ_CFG`` in the cycle in which a header is transferred on the main port is in force for that header, as `Selection`_ gives,
+* a write of ``LDQ_STATUS`` and a change of the fill in the same cycle leave ``HIGH_WATER`` cleared, and the new fill counts from the next cycle,
 * a write to ``INJECT`` in the cycle in which its pending target is used is cleared with that use, and a write in any later cycle is kept, so software writes ``INJECT`` only while ``TARGET`` reads 0.
 
 ``ORBIT_LEN`` reads back as written, and the clamped value is used. ``INJECT`` target 4 acts when written and reads back as 0. ``INJECT_ADDR`` may name the staging or the active address of a shadowed register, and a bit outside its fields flips nothing. ``PARITY_STATUS.LAST_ADDR`` holds the staging address of the repaired word.
@@ -996,6 +1052,10 @@ Errors
      - data sent as read, tower marked
      - ``DERAND_DOUBLE``
      - tower word ``ded``
+   * - local-DAQ buffer without room for a selected fragment
+     - fragment not copied, main port unchanged
+     - ``LDQ_DROPPED``
+     - ``IRQ LDQ_DROP``
    * - configuration parity
      - last applied copy used until the word is reloaded from it
      - ``PARITY_STATUS``
@@ -1026,6 +1086,10 @@ Orbits of 64 to 256 crossings are used in every test.
      - after a word slip the link is locked again at the end of the fourth clean frame, with ``UNLOCK_COUNT`` 15
    * - resync
      - the last beat of event 0's fragment leaves within 64 crossings of the resync crossing, starting from FULL with an L1A in the resync crossing
+   * - throughput with the local-DAQ port
+     - the throughput traffic, and the same traffic with ``ZS_CFG.MODE`` 0, with every kind selected, prescale 1 and 25% random backpressure on the local port, and again with ``ldq_axis_tready`` low throughout; the main stream, the throttle states and the output occupancy high-water mark are those of the same traffic without the local port, and the local drops and ``LDQ_STATUS.HIGH_WATER`` are reported
+   * - resync with the local-DAQ port
+     - the resync target with every kind selected, once with ``ldq_axis_tready`` high and once low throughout; the main figure is unchanged
    * - throughput with calibration
      - the throughput traffic with its L1As kept out of the gap window, and one calibration event with ``CAL_CFG.ZS_MODE`` 0 every 512 crossings (``PERIOD x N`` 512); the throttle never goes past WARNING, the output occupancy high-water mark stays under 512 beats and no fragment is lost
 

@@ -175,6 +175,15 @@ package gt_pkg;
   localparam int unsigned FRAG_VERSION_W = 4;
   localparam logic [FRAG_VERSION_W-1:0] FRAG_VERSION = 4'd1;
   localparam int unsigned CAND_BLOCK_BEATS = 2;
+  localparam int unsigned FRAG_STATUS_CAL_BIT = 12;
+
+  // local-DAQ port
+  localparam int unsigned LDQ_WORD_W = 32;
+  localparam int unsigned LDQ_WORDS_PER_BEAT = BEAT_W / LDQ_WORD_W;
+  localparam int unsigned LDQ_BUFFER_BEATS = 1024;
+  localparam int unsigned LDQ_FILL_W = $clog2(LDQ_BUFFER_BEATS) + 1;
+  localparam int unsigned LDQ_PRESCALE_W = 16;
+  localparam int unsigned LDQ_COUNT_W = 32;
 
   typedef enum logic [2:0] {
     THROTTLE_READY       = 3'd0,
@@ -648,6 +657,23 @@ package gt_pkg;
     gt_trigger_record_t record;
   } gt_frag_desc_t;
 
+
+  // local-DAQ selection, one bit per kind of fragment
+  typedef struct packed {
+    logic normal;
+    logic calibration;
+    logic empty;
+    logic rejected;
+    logic lost;
+    logic flushed;
+  } gt_ldq_select_t;
+
+  // local-DAQ settings from the register block, in force from the cycle after a write
+  typedef struct packed {
+    logic                      enable;
+    gt_ldq_select_t            select;
+    logic [LDQ_PRESCALE_W-1:0] prescale;
+  } gt_ldq_cfg_t;
 
   // readout energy decision of one normal event
   typedef struct packed {
