@@ -892,7 +892,7 @@ Admission and buffer
 
 The buffer holds 1,024 beats. A fragment is stored from an even beat position, so a fragment of ``L`` beats needs ``S = 2 ceil(L / 2)`` beats of it. The fill is the number of beats that admitted fragments hold or still reserve. A selected fragment with the length ``L`` of its header word 3 is admitted when the fill plus ``S`` is at most 1,024, and its ``S`` beats are then reserved. It is then written whole, and it adds one to ``LDQ_COPIED``. A selected fragment that does not fit is not written at all. It adds one to ``LDQ_DROPPED`` and raises ``IRQ_STATUS.LDQ_DROP``. The local port therefore never carries a partial fragment other than the copy of a main fragment truncated by a resync. The local DAQ finds a drop from ``LDQ_DROPPED`` and from the event numbers.
 
-Beats ``2j`` and ``2j + 1`` of a fragment (beat 0 is the header) form a pair, and the pair's two beats leave the fill when the last of its words has been taken on the local port. A fragment truncated by a resync sends fewer beats than its header gives, and the part of its reservation beyond its own ``S`` for the beats actually sent leaves the fill when its trailer has reached the buffer, within 4 cycles of the trailer's transfer on the main port. The decision for a header transferred in cycle ``T`` is made with the fill of cycle ``T + 1``, which counts every release of cycle ``T`` and earlier. A fragment whose ``S`` is exactly the room left is therefore admitted when the local port is stopped, and one beat more is dropped.
+Beats ``2j`` and ``2j + 1`` of a fragment (beat 0 is the header) form a pair, and the pair's two beats leave the fill when the last of its words has been taken on the local port. A fragment truncated by a resync sends fewer beats than its header gives, and the part of its reservation beyond its own ``S`` for the beats actually sent leaves the fill in time for every header transferred two or more cycles after the trailer (not for a header in the cycle right after it). The decision for a header transferred in cycle ``T`` is made with the fill of cycle ``T + 1``, which counts every release of cycle ``T`` and earlier. A fragment whose ``S`` is exactly the room left is therefore admitted when the local port is stopped, and one beat more is dropped.
 
 While ``ldq_axis_tready`` is high and a word of an admitted fragment that has reached the buffer is waiting, the port sends one word every cycle, across fragment boundaries too. A fragment may begin to leave before its trailer has been transferred on the main port. A beat transferred on the main port in cycle ``T`` reaches the buffer by cycle ``T + 4``. When the buffer holds nothing ahead of a pair and ``ldq_axis_tready`` is high, word 0 of the pair is presented on the local port at most 8 cycles after the transfer of its second beat, or of its first beat alone when that is the trailer.
 
