@@ -259,6 +259,14 @@ class RegisterFile:
             self._direct = None
         return True
 
+    def load(self, address, value, active=False):
+        """Write a staging word from the logic, and its active copy too when asked."""
+        self.staging[address] = value
+        self._direct = None
+        if active:
+            self.active[address] = value
+            self._trigger = None
+
     def held(self):
         return bool(REGS["CTRL"].decode(self.staging[REGS.address("CTRL")])["SHADOW_HOLD"])
 

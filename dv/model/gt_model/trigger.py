@@ -13,6 +13,8 @@ from .tpg import PrimitiveGenerator, classes, halo_out, total_energy, CLASS_HIGH
 
 CAPTURE_TO_OUTPUT = 30
 RELEASE_TO_ACTIVE = 3
+# auto-align delays reach the staging copies this many cycles after the capture that ends the run
+DELAY_STAGE_CYCLES = 8
 COUNTER_MAX = 0xFFFF
 HALO_PORTS = ("n", "ne", "e", "se", "s", "sw", "w", "nw")
 
@@ -112,6 +114,9 @@ class TriggerModel:
         self.lock_losses = [0] * NUM_LINKS
         self.mismatches = [0] * NUM_LINKS
         self.delays_applied_pending = False
+        self.delays_staged_at = None
+        self.run_delays = None
+        self.applied_since_run_end = False
 
     # register reads
 
@@ -245,6 +250,9 @@ class TriggerModel:
         self.cut_cycles.append(cycle)
 
     def _cycle(self, cycle, stimulus):
+        # staged ahead of the capture of the same cycle, which then sees delays loaded late
+        if self.delays_staged_at == cycle:
+            self._stage_delays(cycle)
         self._logic(cycle, stimulus)
         # the active copies load at the end of the cycle after the strobe, before that cycle's writes,
         # unless the shadow hold is set, which leaves every staged word for a later BC0
@@ -253,10 +261,33 @@ class TriggerModel:
             if self.regs.held():
                 return
             self.regs.apply()
+            if self.delays_staged_at is not None:
+                self.applied_since_run_end = True
             if self.delays_applied_pending:
                 self.delays_applied_pending = False
                 self.histogram.applied = True
                 self.histogram.log.append((cycle, "applied"))
+
+    def _stage_delays(self, cycle):
+        """Write the run's delays to staging, and to the active copies when an apply has passed since
+        the capture that ended the run, an apply in that capture's own cycle included."""
+        late = self.applied_since_run_end
+        self.delays_staged_at = None
+        self.applied_since_run_end = False
+        for word in range(NUM_LINKS // 8):
+            address = REGS.address("LINK_DELAY", word)
+            # links without a new delay keep their active one
+            value = self.regs.active[address]
+            for position in range(8):
+                delay = self.run_delays.get(8 * word + position)
+                if delay is not None:
+                    value = (value & ~(0xF << (4 * position))) | (delay << (4 * position))
+            self.regs.load(address, value, active=late)
+        if late:
+            self.histogram.applied = True
+            self.histogram.log.append((cycle, "applied"))
+        else:
+            self.delays_applied_pending = True
 
     def _logic(self, cycle, stimulus):
         active = self.regs.trigger()
@@ -310,13 +341,11 @@ class TriggerModel:
             return
         mask = HistMask.from_fields(REGS["HIST_MASK"].decode(self.regs.active[REGS.address("HIST_MASK")]))
         delays = self.histogram.capture(cycle, crossing, records, active.orbit_length, mask)
-        if delays:
-            staging = self.regs.staging
-            for link, delay in delays.items():
-                address = REGS.address("LINK_DELAY", link // 8)
-                shift = 4 * (link % 8)
-                staging[address] = (staging[address] & ~(0xF << shift)) | (delay << shift)
-            self.delays_applied_pending = True
+        if delays is not None:
+            self.run_delays = delays
+            self.delays_staged_at = cycle + DELAY_STAGE_CYCLES
+            self.applied_since_run_end = False
+            self.delays_applied_pending = False
         if self.histogram.finished_at == cycle:
             self.irq.add("HIST_DONE")
 
