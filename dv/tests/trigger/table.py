@@ -43,8 +43,14 @@ TESTS += [
 HIST_APPLY = dict(last_bunch=0, bunch_before_last=127, across_bc0=64, ends_at_bc0=1)
 TESTS += [
     dict(name=f"trigger_hist_apply_{case}", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist_apply",
-         env=dict(PYTHONPATH=PYTHONPATH, HIST_WINDOW_START=str(start)))
+         env=dict(PYTHONPATH=PYTHONPATH, COCOTB_TEST_FILTER="apply_at_next_bc0", HIST_WINDOW_START=str(start)))
     for case, start in HIST_APPLY.items()
+]
+# a window that ends at bunch 0 with capture phase 1, whose last capture falls in the apply cycle
+TESTS += [
+    dict(name=f"trigger_hist_apply_phase1_{case}", toplevel="gt_trigger_tb", filelists=TOP, module="test_hist_apply",
+         env=dict(PYTHONPATH=PYTHONPATH, COCOTB_TEST_FILTER="apply_with_done", HIST_BX_OFFSET=str(offset)))
+    for case, offset in dict(offset1=1, offset0=0).items()
 ]
 TESTS += [
     dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",

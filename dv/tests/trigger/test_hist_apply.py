@@ -1,5 +1,6 @@
 import os
 import random
+from dataclasses import dataclass, field
 
 import cocotb
 
@@ -22,6 +23,11 @@ APPLIED = 4
 DONE = 2
 # polled reads of HIST_STATUS complete at phase 5, clear of the BC0 strobe and of the apply after it
 POLL_SETUP_PHASE = 3
+# a read set up as a poll ends completes before the poll of the next crossing
+EXTRA_SETUP_PHASE = 6
+# the run starts at the BC0 of orbit 2, so a window that ends at bunch 0 ends it in crossing 512
+RUN_END_AT_BC0 = (2 + ORBITS) * ORBIT
+STAGE_CYCLES = 8
 
 
 class GapSource:
@@ -48,14 +54,28 @@ def status_fields(value):
     return f"BUSY {value & 1} DONE {(value & DONE) >> 1} APPLIED {(value & APPLIED) >> 2}"
 
 
-@cocotb.test(timeout_time=120, timeout_unit="us")
-async def apply_at_next_bc0(dut):
-    """Auto-align with the window of HIST_WINDOW_START: HIST_STATUS.APPLIED polled in every crossing
-    reads set from the crossing of the model's apply on, and the lanes take the new delays from the
-    aligned crossing that the model gives."""
-    seed = run_seed()
-    start = window_start()
-    rng = seeded(seed, 71 + start)
+def delay_words(delays):
+    return [sum((delays[8 * w + j] & 0xF) << (4 * j) for j in range(8)) for w in range(4)]
+
+
+@dataclass
+class AutoAlignRun:
+    traffic: object
+    model: object
+    config: object
+    polls: list
+    extra: dict
+    run_end: int
+    applied_at: int
+    expected: int
+    seen: int
+    switch: object
+    failures: list = field(default_factory=list)
+
+
+async def auto_align_run(dut, start, rng, capture_phase=2, bx_offset=LATEST + FRONT_END, extra_reads=None):
+    """Two-orbit auto-align run with the window of start, HIST_STATUS polled in every crossing and the
+    reads of extra_reads (crossing to address) placed after the polls, scored against the model."""
     env = TriggerEnv(dut)
     await env.reset()
 
@@ -64,11 +84,13 @@ async def apply_at_next_bc0(dut):
     lags[0] = LATEST
     links = [LinkSetup(lag, rng.randint(0, 7)) for lag in lags]
     gap_end = (start + GAP_END_INDEX - LATEST) % ORBIT
-    config = TriggerConfig(orbit_len=ORBIT, bx_offset=LATEST + FRONT_END, taps=(0, 1, 1, 0, 0, 0),
-                           srp_low=(500,) * 32, srp_high=(5000,) * 32)
+    # bunch counts that match the aligned bunch at the latest link once the delays are in force
+    front_end = (bx_offset - LATEST) % ORBIT
+    config = TriggerConfig(orbit_len=ORBIT, capture_phase=capture_phase, bx_offset=bx_offset,
+                           taps=(0, 1, 1, 0, 0, 0), srp_low=(500,) * 32, srp_high=(5000,) * 32)
     await configure(env, config, DirectConfig())
     traffic = await start_traffic(env, orbit_length=ORBIT, crossings=8 * ORBIT, links=links,
-                                  source=GapSource(seed, gap_end), front_end_offset=FRONT_END)
+                                  source=GapSource(run_seed(), gap_end), front_end_offset=front_end)
     bc0 = [traffic.first + XING * ORBIT * k for k in range(8)]
 
     # the run starts at bc0[2], and its last pass ends in the orbit of bc0[3] or of bc0[4]
@@ -79,60 +101,117 @@ async def apply_at_next_bc0(dut):
     staged_before = [await env.read_reg("LINK_DELAY", i) for i in range(4)]
     await env.write(REGS.address("CMD"), REGS["CMD"].encode(HIST_START=1))
     polls = []
+    extra = {}
     for crossing in range(2 * ORBIT, 6 * ORBIT + 8):
         record = await env.access(False, REGS.address("HIST_STATUS"),
                                   setup_cycle=traffic.first + XING * crossing + POLL_SETUP_PHASE)
         polls.append((crossing, record))
+        if extra_reads and crossing in extra_reads:
+            extra[crossing] = await env.access(False, extra_reads[crossing],
+                                               setup_cycle=traffic.first + XING * crossing + EXTRA_SETUP_PHASE)
     active = [(await env.read(ACTIVE_OFFSET | REGS.address("LINK_DELAY", i))).read_data for i in range(4)]
     model = await finish(env, traffic, dut._log)
 
     # the model's run end and apply, in crossings of the traffic
     hist = model.histogram
     log = {what: cycle for cycle, what, *rest in hist.log}
-    failures = []
     assert "applied" in log, "the model applies no delays"
+    assert not any(hist.no_gap) and hist.result_delays and len(set(hist.result_delays.values())) > 1
     applied_at = log["applied"]
     expected = next(c for c, r in polls if r.cycle >= applied_at)
     seen = next((c for c, r in polls if r.read_data & APPLIED), None)
-    done_crossing = (log["done"] - traffic.first) // XING
-    dut._log.info("window start %d: last capture of the run in crossing %d (bunch %d), model applies in "
-                  "cycle %d (crossing %d, bunch %d), APPLIED first read in crossing %s", start, done_crossing,
-                  done_crossing % ORBIT, applied_at, expected, expected % ORBIT, seen)
+    run_end = (log["done"] - traffic.first) // XING
+    switch = next(f for f in model.frames if f.config.delays != config.delays)
+    dut._log.info("window start %d, capture phase %d, bunch offset %d: last capture of the run in cycle %d "
+                  "(crossing %d, bunch %d), model applies in cycle %d (crossing %d, bunch %d), APPLIED first "
+                  "read in crossing %s", start, capture_phase, bx_offset, log["done"], run_end, run_end % ORBIT,
+                  applied_at, expected, expected % ORBIT, seen)
     dut._log.info("phases %s, delays %s", sorted(set(hist.phases)), hist.result_delays)
+    dut._log.info("model: new delays from the aligned crossing of capture %d (tag %d, aligned bunch %d)",
+                  switch.capture, switch.xing, switch.bunch)
+    run = AutoAlignRun(traffic, model, config, polls, extra, run_end, applied_at, expected, seen, switch)
 
-    # a BC0 comes right after the run when its window ends at the last bunch
-    last_index_bunch = (start - 1) % ORBIT
-    assert done_crossing % ORBIT == last_index_bunch, f"model run ends at bunch {done_crossing % ORBIT}"
-    next_bc0 = (done_crossing // ORBIT + 1) * ORBIT
-    assert expected == next_bc0, f"model applies in crossing {expected}, the next BC0 is crossing {next_bc0}"
-    assert not any(hist.no_gap) and hist.result_delays and len(set(hist.result_delays.values())) > 1
-
+    # APPLIED in every poll, the delays and the lanes, against the model
+    failures = run.failures
     if seen != expected:
-        failures.append(f"HIST_STATUS.APPLIED first read set in crossing {seen}, model crossing {expected} "
-                        f"(the BC0 after the run)")
+        failures.append(f"HIST_STATUS.APPLIED first read set in crossing {seen}, model crossing {expected}")
     for crossing, record in polls:
         want = record.cycle >= applied_at
         if bool(record.read_data & APPLIED) != want:
             failures.append(f"crossing {crossing} (bunch {crossing % ORBIT}): HIST_STATUS {status_fields(record.read_data)}"
                             f", model APPLIED {int(want)}")
             break
-    staged = [sum(((hist.result_delays[8 * w + j]) & 0xF) << (4 * j) for j in range(8)) for w in range(4)]
+    staged = delay_words(hist.result_delays)
     if active != staged:
         failures.append(f"active LINK_DELAY {[hex(v) for v in active]}, model {[hex(v) for v in staged]}")
     if staged == staged_before:
         failures.append("auto-align leaves the delays as they were, so their apply cannot be seen")
-
-    # the first aligned crossing with the new delays, in the model and on the lanes
-    switch = next(f for f in model.frames if f.config.delays != config.delays)
     wrong = [int(line.split()[1]) for line in traffic.failures if line.startswith("capture") and "(word 0" in line]
-    dut._log.info("model: new delays from the aligned crossing of capture %d (tag %d, aligned bunch %d)",
-                  switch.capture, switch.xing, switch.bunch)
     if wrong:
         frames = {f.capture: f for f in model.frames}
         first, last = frames[min(wrong)], frames[max(wrong)]
         failures.append(f"{len(wrong)} lane frames differ, from capture {first.capture} (tag {first.xing}, aligned "
                         f"bunch {first.bunch}) to capture {last.capture} (tag {last.xing}, aligned bunch {last.bunch})")
     failures += traffic.failures
-    for text in failures[:12]:
+    return run
+
+
+def conclude(dut, run):
+    for text in run.failures[:12]:
         dut._log.error("  %s", text)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    assert not run.failures, f"{len(run.failures)} failures, first: {run.failures[0]}"
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def apply_at_next_bc0(dut):
+    """Auto-align with the window of HIST_WINDOW_START: HIST_STATUS.APPLIED polled in every crossing
+    reads set from the crossing of the model's apply on, and the lanes take the new delays from the
+    aligned crossing that the model gives."""
+    start = window_start()
+    rng = seeded(run_seed(), 71 + start)
+    run = await auto_align_run(dut, start, rng)
+
+    # a BC0 comes right after the run when its window ends at the last bunch
+    last_index_bunch = (start - 1) % ORBIT
+    assert run.run_end % ORBIT == last_index_bunch, f"model run ends at bunch {run.run_end % ORBIT}"
+    next_bc0 = (run.run_end // ORBIT + 1) * ORBIT
+    assert run.expected == next_bc0, f"model applies in crossing {run.expected}, the next BC0 is crossing {next_bc0}"
+    conclude(dut, run)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def apply_with_done(dut):
+    """Window ending at bunch 0 with CAPTURE_PHASE 1 and the BX_OFFSET of HIST_BX_OFFSET: the capture
+    that ends the run falls in the apply cycle of its BC0, so the delays are loaded with their staging
+    write and APPLIED reads set from the next crossing. The lanes take them from the aligned crossing
+    that the model gives, and the active copies read mid-orbit show them."""
+    bx_offset = int(os.environ["HIST_BX_OFFSET"])
+    rng = seeded(run_seed(), 171 + bx_offset)
+    middle = RUN_END_AT_BC0 + ORBIT // 2
+    reads = {middle + w: ACTIVE_OFFSET | REGS.address("LINK_DELAY", w) for w in range(4)}
+    run = await auto_align_run(dut, 1, rng, capture_phase=1, bx_offset=bx_offset, extra_reads=reads)
+    traffic, model = run.traffic, run.model
+
+    # the model's outcome: the run ends in the apply cycle, the delays load eight cycles later, and
+    # the BC0-tagged aligned crossing that first uses them is the one of this BC0 if it comes later
+    bc0_apply = traffic.first + XING * RUN_END_AT_BC0 + 1
+    run_end = next(c for c, what, *rest in model.histogram.log if what == "done")
+    assert run_end == bc0_apply, f"model run ends in cycle {run_end}, the apply is in cycle {bc0_apply}"
+    assert run.applied_at == run_end + STAGE_CYCLES, f"model applies in cycle {run.applied_at}"
+    assert run.expected == RUN_END_AT_BC0 + 1, f"model APPLIED from crossing {run.expected}"
+    tagged = RUN_END_AT_BC0 + bx_offset if bx_offset else RUN_END_AT_BC0 + ORBIT
+    switch_crossing = (run.switch.capture - traffic.first) // XING
+    assert run.switch.bc0_tag and switch_crossing == tagged, \
+        f"model uses the new delays from the aligned crossing of crossing {switch_crossing}, expected {tagged}"
+    mixed = [f.capture for f in model.frames
+             if f.capture >= run.switch.capture and f.config.delays != run.switch.config.delays]
+    assert not mixed, f"model falls back to other delays in captures {mixed[:4]}"
+
+    # the active copies hold the new delays mid-orbit, before the lanes use them with BX_OFFSET 0
+    staged = delay_words(model.histogram.result_delays)
+    middle_frame = next(f for f in model.frames if (f.capture - traffic.first) // XING == middle)
+    dut._log.info("aligned crossing of crossing %d uses delays %s", middle, middle_frame.config.delays)
+    seen = [run.extra[c].read_data for c in sorted(run.extra)]
+    if seen != staged:
+        run.failures.append(f"active LINK_DELAY mid-orbit {[hex(v) for v in seen]}, model {[hex(v) for v in staged]}")
+    conclude(dut, run)
