@@ -173,13 +173,25 @@ Trigger links and alignment
        (window start 1)
      - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
      - ``trigger_hist_apply_ends_at_bc0``
+   * - auto-align after a window that ends at bunch 0 with ``CAPTURE_PHASE`` 1, so the last capture of
+       the run falls in the apply cycle (``BX_OFFSET`` 1)
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_apply_phase1_offset1``
+   * - the same with ``BX_OFFSET`` 0, where the BC0-tagged aligned crossing is that last capture
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_apply_phase1_offset0``
 
 The ``trigger_hist_apply_*`` tests run a two-orbit histogram run with auto-align on a 128-crossing
 orbit, with links whose gaps end up to four positions apart, and read ``HIST_STATUS`` once in every
 crossing from the run's start to two orbits after it. ``HIST_STATUS.APPLIED`` must first read set in
-the crossing of the BC0 that follows the last capture of the run, which the model gives, and every
-lane word must equal the model's, so the new delays must act from the BC0-tagged aligned crossing
-that follows that BC0. The active ``LINK_DELAY`` words are read at the end.
+the crossing that the model gives, and every lane word must equal the model's, so the new delays
+must act from the aligned crossing that the model gives. The active ``LINK_DELAY`` words are read at
+the end. With the first four windows ``CAPTURE_PHASE`` is 2, and ``APPLIED`` sets in the crossing of
+the BC0 that follows the last capture of the run. The two ``phase1`` tests capture in phase 1, so
+that capture is in the apply cycle of its own BC0. ``APPLIED`` must then first read set in the
+crossing after that BC0, and the active ``LINK_DELAY`` words, read again in the middle of that orbit,
+must hold the new delays. The model must give the BC0-tagged aligned crossing of that BC0 as the
+first with the new delays for ``BX_OFFSET`` 1, and that of the next BC0 for ``BX_OFFSET`` 0.
 
 Cluster finder
 --------------
