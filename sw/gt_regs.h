@@ -83,12 +83,14 @@
 #define GT_IRQ_STATUS_RUN_MERGE_MASK 0x00000200u
 #define GT_IRQ_STATUS_CAL_DONE_SHIFT 10u
 #define GT_IRQ_STATUS_CAL_DONE_MASK 0x00000400u
+#define GT_IRQ_STATUS_LDQ_DROP_SHIFT 11u
+#define GT_IRQ_STATUS_LDQ_DROP_MASK 0x00000800u
 
 /* irq_mask: interrupt enables, bits as IRQ_STATUS */
 #define GT_IRQ_MASK_ADDR 0x0018u
 #define GT_IRQ_MASK_RESET 0x00000000u
 #define GT_IRQ_MASK_ENABLE_SHIFT 0u
-#define GT_IRQ_MASK_ENABLE_MASK 0x000007FFu
+#define GT_IRQ_MASK_ENABLE_MASK 0x00000FFFu
 
 /* bunch: bunch count of the current crossing */
 #define GT_BUNCH_ADDR 0x001Cu
@@ -680,6 +682,47 @@
 #define GT_CAL_MASK_RESET(i) 0x00000000u
 #define GT_CAL_MASK_MASK_SHIFT 0u
 #define GT_CAL_MASK_MASK_MASK 0xFFFFFFFFu
+
+/* ldq_cfg: local-DAQ port selection, in force from the write */
+#define GT_LDQ_CFG_ADDR 0x0900u
+#define GT_LDQ_CFG_ACTIVE_ADDR (GT_LDQ_CFG_ADDR + GT_ACTIVE_OFFSET)
+#define GT_LDQ_CFG_RESET 0x00010000u
+#define GT_LDQ_CFG_ENABLE_SHIFT 0u
+#define GT_LDQ_CFG_ENABLE_MASK 0x00000001u
+#define GT_LDQ_CFG_SEL_NORMAL_SHIFT 1u
+#define GT_LDQ_CFG_SEL_NORMAL_MASK 0x00000002u
+#define GT_LDQ_CFG_SEL_CAL_SHIFT 2u
+#define GT_LDQ_CFG_SEL_CAL_MASK 0x00000004u
+#define GT_LDQ_CFG_SEL_EMPTY_SHIFT 3u
+#define GT_LDQ_CFG_SEL_EMPTY_MASK 0x00000008u
+#define GT_LDQ_CFG_SEL_REJECTED_SHIFT 4u
+#define GT_LDQ_CFG_SEL_REJECTED_MASK 0x00000010u
+#define GT_LDQ_CFG_SEL_LOST_SHIFT 5u
+#define GT_LDQ_CFG_SEL_LOST_MASK 0x00000020u
+#define GT_LDQ_CFG_SEL_FLUSHED_SHIFT 6u
+#define GT_LDQ_CFG_SEL_FLUSHED_MASK 0x00000040u
+#define GT_LDQ_CFG_PRESCALE_SHIFT 16u
+#define GT_LDQ_CFG_PRESCALE_MASK 0xFFFF0000u
+
+/* ldq_status: local-DAQ buffer fill in beats, a write of any value clears the high-water mark */
+#define GT_LDQ_STATUS_ADDR 0x0904u
+#define GT_LDQ_STATUS_RESET 0x00000000u
+#define GT_LDQ_STATUS_FILL_SHIFT 0u
+#define GT_LDQ_STATUS_FILL_MASK 0x000007FFu
+#define GT_LDQ_STATUS_HIGH_WATER_SHIFT 16u
+#define GT_LDQ_STATUS_HIGH_WATER_MASK 0x07FF0000u
+
+/* ldq_copied: fragments admitted to the local-DAQ buffer, saturating */
+#define GT_LDQ_COPIED_ADDR 0x0908u
+#define GT_LDQ_COPIED_RESET 0x00000000u
+#define GT_LDQ_COPIED_VALUE_SHIFT 0u
+#define GT_LDQ_COPIED_VALUE_MASK 0xFFFFFFFFu
+
+/* ldq_dropped: selected fragments dropped for lack of room, saturating */
+#define GT_LDQ_DROPPED_ADDR 0x090Cu
+#define GT_LDQ_DROPPED_RESET 0x00000000u
+#define GT_LDQ_DROPPED_VALUE_SHIFT 0u
+#define GT_LDQ_DROPPED_VALUE_MASK 0xFFFFFFFFu
 
 /* tl_count_a: trigger link i error counters */
 #define GT_TL_COUNT_A_BASE 0x1000u

@@ -66,7 +66,7 @@ package gt_regs_pkg;
 
   // irq_status
   localparam logic [15:0] IRQ_STATUS_ADDR = 16'h0014;
-  localparam logic [31:0] IRQ_STATUS_MASK = 32'h000007FF;
+  localparam logic [31:0] IRQ_STATUS_MASK = 32'h00000FFF;
   localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
   localparam int unsigned IRQ_STATUS_OUT_OF_SYNC_LSB = 0;
   localparam int unsigned IRQ_STATUS_OUT_OF_SYNC_W = 1;
@@ -90,13 +90,15 @@ package gt_regs_pkg;
   localparam int unsigned IRQ_STATUS_RUN_MERGE_W = 1;
   localparam int unsigned IRQ_STATUS_CAL_DONE_LSB = 10;
   localparam int unsigned IRQ_STATUS_CAL_DONE_W = 1;
+  localparam int unsigned IRQ_STATUS_LDQ_DROP_LSB = 11;
+  localparam int unsigned IRQ_STATUS_LDQ_DROP_W = 1;
 
   // irq_mask
   localparam logic [15:0] IRQ_MASK_ADDR = 16'h0018;
-  localparam logic [31:0] IRQ_MASK_MASK = 32'h000007FF;
+  localparam logic [31:0] IRQ_MASK_MASK = 32'h00000FFF;
   localparam logic [31:0] IRQ_MASK_RESET = 32'h00000000;
   localparam int unsigned IRQ_MASK_ENABLE_LSB = 0;
-  localparam int unsigned IRQ_MASK_ENABLE_W = 11;
+  localparam int unsigned IRQ_MASK_ENABLE_W = 12;
 
   // bunch
   localparam logic [15:0] BUNCH_ADDR = 16'h001C;
@@ -787,6 +789,50 @@ package gt_regs_pkg;
   localparam int unsigned CAL_MASK_MASK_LSB = 0;
   localparam int unsigned CAL_MASK_MASK_W = 32;
 
+  // ldq_cfg
+  localparam logic [15:0] LDQ_CFG_ADDR = 16'h0900;
+  localparam logic [31:0] LDQ_CFG_MASK = 32'hFFFF007F;
+  localparam logic [31:0] LDQ_CFG_RESET = 32'h00010000;
+  localparam int unsigned LDQ_CFG_ENABLE_LSB = 0;
+  localparam int unsigned LDQ_CFG_ENABLE_W = 1;
+  localparam int unsigned LDQ_CFG_SEL_NORMAL_LSB = 1;
+  localparam int unsigned LDQ_CFG_SEL_NORMAL_W = 1;
+  localparam int unsigned LDQ_CFG_SEL_CAL_LSB = 2;
+  localparam int unsigned LDQ_CFG_SEL_CAL_W = 1;
+  localparam int unsigned LDQ_CFG_SEL_EMPTY_LSB = 3;
+  localparam int unsigned LDQ_CFG_SEL_EMPTY_W = 1;
+  localparam int unsigned LDQ_CFG_SEL_REJECTED_LSB = 4;
+  localparam int unsigned LDQ_CFG_SEL_REJECTED_W = 1;
+  localparam int unsigned LDQ_CFG_SEL_LOST_LSB = 5;
+  localparam int unsigned LDQ_CFG_SEL_LOST_W = 1;
+  localparam int unsigned LDQ_CFG_SEL_FLUSHED_LSB = 6;
+  localparam int unsigned LDQ_CFG_SEL_FLUSHED_W = 1;
+  localparam int unsigned LDQ_CFG_PRESCALE_LSB = 16;
+  localparam int unsigned LDQ_CFG_PRESCALE_W = 16;
+
+  // ldq_status
+  localparam logic [15:0] LDQ_STATUS_ADDR = 16'h0904;
+  localparam logic [31:0] LDQ_STATUS_MASK = 32'h07FF07FF;
+  localparam logic [31:0] LDQ_STATUS_RESET = 32'h00000000;
+  localparam int unsigned LDQ_STATUS_FILL_LSB = 0;
+  localparam int unsigned LDQ_STATUS_FILL_W = 11;
+  localparam int unsigned LDQ_STATUS_HIGH_WATER_LSB = 16;
+  localparam int unsigned LDQ_STATUS_HIGH_WATER_W = 11;
+
+  // ldq_copied
+  localparam logic [15:0] LDQ_COPIED_ADDR = 16'h0908;
+  localparam logic [31:0] LDQ_COPIED_MASK = 32'hFFFFFFFF;
+  localparam logic [31:0] LDQ_COPIED_RESET = 32'h00000000;
+  localparam int unsigned LDQ_COPIED_VALUE_LSB = 0;
+  localparam int unsigned LDQ_COPIED_VALUE_W = 32;
+
+  // ldq_dropped
+  localparam logic [15:0] LDQ_DROPPED_ADDR = 16'h090C;
+  localparam logic [31:0] LDQ_DROPPED_MASK = 32'hFFFFFFFF;
+  localparam logic [31:0] LDQ_DROPPED_RESET = 32'h00000000;
+  localparam int unsigned LDQ_DROPPED_VALUE_LSB = 0;
+  localparam int unsigned LDQ_DROPPED_VALUE_W = 32;
+
   // tl_count_a
   localparam logic [15:0] TL_COUNT_A_ADDR = 16'h1000;
   localparam logic [31:0] TL_COUNT_A_MASK = 32'hFFFFFFFF;
@@ -879,7 +925,7 @@ package gt_regs_pkg;
   localparam int unsigned SPY_DATA_VALUE_W = 32;
 
   // shadowed words in address order
-  localparam int unsigned SHADOW_WORDS = 212;
+  localparam int unsigned SHADOW_WORDS = 213;
   localparam int unsigned ORBIT_LEN_SHADOW = 0;
   localparam int unsigned TIMING_CFG_SHADOW = 1;
   localparam int unsigned LINK_DELAY_SHADOW = 2;
@@ -918,7 +964,10 @@ package gt_regs_pkg;
   localparam int unsigned CAL_STEP_SHADOW_STEP = 1;
   localparam int unsigned CAL_MASK_SHADOW = 204;
   localparam int unsigned CAL_MASK_SHADOW_STEP = 1;
-  localparam logic [211:0][15:0] SHADOW_ADDR = {
+  localparam int unsigned LDQ_CFG_SHADOW = 212;
+  localparam logic [212:0] SHADOW_APPLY_WRITE = 213'h100000000000000000000000000000000000000000000000000000;
+  localparam logic [212:0][15:0] SHADOW_ADDR = {
+      16'h0900,
       16'h085C,
       16'h0858,
       16'h0854,
@@ -1132,7 +1181,8 @@ package gt_regs_pkg;
       16'h002C,
       16'h0028
   };
-  localparam logic [211:0][31:0] SHADOW_MASK = {
+  localparam logic [212:0][31:0] SHADOW_MASK = {
+      32'hFFFF007F,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1346,7 +1396,8 @@ package gt_regs_pkg;
       32'h0FFF0007,
       32'h00001FFF
   };
-  localparam logic [211:0][31:0] SHADOW_RESET = {
+  localparam logic [212:0][31:0] SHADOW_RESET = {
+      32'h00010000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
