@@ -6,4 +6,5 @@ gt_csr_shadow.sv
 gt_csr_scrub.sv
 gt_csr_counters.sv
 gt_csr_spy.sv
+gt_csr_ldq.sv
 gt_csr.sv

@@ -62,7 +62,13 @@ module gt_csr
     input  logic             [        BEAT_W-1:0]              axis_csr_tdata,
     input  logic                                               axis_csr_tlast,
     input  logic                                               axis_csr_tvalid,
-    input  logic                                               axis_csr_tready
+    input  logic                                               axis_csr_tready,
+    // local-DAQ port
+    output gt_ldq_cfg_t                                        csr_ldq_cfg,
+    output logic                                               csr_ldq_cfg_write,
+    input  logic             [    LDQ_FILL_W-1:0]              ldq_csr_fill,
+    input  logic                                               ldq_csr_copied,
+    input  logic                                               ldq_csr_dropped
 );
 
   localparam int unsigned DelaysPerWord = DATA_W / DELAY_W;
@@ -77,6 +83,7 @@ module gt_csr
   gt_csr_read_t                                     counters_apb_read;
   gt_csr_read_t                                     scrub_apb_read;
   gt_csr_read_t                                     spy_apb_read;
+  gt_csr_read_t                                     ldq_apb_read;
   logic                                             spy_apb_window_hit;
   logic          [          DATA_W-1:0]             spy_apb_rdata;
   logic          [          ADDR_W-1:0]             apb_regs_addr;
@@ -102,6 +109,7 @@ module gt_csr
   logic                                             scrub_shadow_repair;
   logic          [  SHADOW_INDEX_W-1:0]             scrub_shadow_repair_index;
   logic                                             spy_status_done;
+  logic                                             ldq_status_drop;
   logic                                             shadow_hold;
   logic                                             tcd_shadow_apply;
   logic                                             shadow_apply_q;
@@ -137,15 +145,16 @@ module gt_csr
   // read decode of every block
   always_comb begin
     regs_apb_read.hit = ctrl_apb_read.hit || status_apb_read.hit || shadow_apb_read.hit
-        || counters_apb_read.hit || scrub_apb_read.hit || spy_apb_read.hit;
+        || counters_apb_read.hit || scrub_apb_read.hit || spy_apb_read.hit || ldq_apb_read.hit;
     regs_apb_read.read_only = (ctrl_apb_read.hit && ctrl_apb_read.read_only)
         || (status_apb_read.hit && status_apb_read.read_only)
         || (shadow_apb_read.hit && shadow_apb_read.read_only)
         || (counters_apb_read.hit && counters_apb_read.read_only)
         || (scrub_apb_read.hit && scrub_apb_read.read_only)
-        || (spy_apb_read.hit && spy_apb_read.read_only);
+        || (spy_apb_read.hit && spy_apb_read.read_only)
+        || (ldq_apb_read.hit && ldq_apb_read.read_only);
     regs_apb_read.data = ctrl_apb_read.data | status_apb_read.data | shadow_apb_read.data
-        | counters_apb_read.data | scrub_apb_read.data | spy_apb_read.data;
+        | counters_apb_read.data | scrub_apb_read.data | spy_apb_read.data | ldq_apb_read.data;
   end
 
   // plain registers, commands and injection
@@ -205,6 +214,7 @@ module gt_csr
       .cal_csr_done         (cal_csr_events.done),
       .scrub_status_parity  (scrub_shadow_repair),
       .spy_status_done      (spy_status_done),
+      .ldq_status_drop      (ldq_status_drop),
       .ctrl_irq_mask        (ctrl_plain[PLAIN_IRQ_MASK][IRQ_MASK_ENABLE_LSB+:IRQ_MASK_ENABLE_W]),
       .irq_o                (irq_o)
   );
@@ -305,6 +315,33 @@ module gt_csr
       .spy_apb_window_hit(spy_apb_window_hit),
       .spy_apb_rdata     (spy_apb_rdata)
   );
+
+  // local-DAQ status, counters and the write strobe of its settings
+  gt_csr_ldq u_ldq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_ldq_addr      (apb_regs_addr),
+      .ldq_apb_read      (ldq_apb_read),
+      .apb_ldq_write     (apb_regs_write),
+      .ctrl_counter_clear(ctrl_counter_clear),
+      .ldq_csr_fill      (ldq_csr_fill),
+      .ldq_csr_copied    (ldq_csr_copied),
+      .ldq_csr_dropped   (ldq_csr_dropped),
+      .ldq_cfg_write     (csr_ldq_cfg_write),
+      .ldq_status_drop   (ldq_status_drop)
+  );
+
+  // local-DAQ selection, in force from the cycle after its write
+  always_comb begin
+    csr_ldq_cfg.enable = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_ENABLE_LSB];
+    csr_ldq_cfg.select.normal = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_SEL_NORMAL_LSB];
+    csr_ldq_cfg.select.calibration = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_SEL_CAL_LSB];
+    csr_ldq_cfg.select.empty = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_SEL_EMPTY_LSB];
+    csr_ldq_cfg.select.rejected = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_SEL_REJECTED_LSB];
+    csr_ldq_cfg.select.lost = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_SEL_LOST_LSB];
+    csr_ldq_cfg.select.flushed = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_SEL_FLUSHED_LSB];
+    csr_ldq_cfg.prescale = shadow_config[LDQ_CFG_SHADOW][LDQ_CFG_PRESCALE_LSB+:LDQ_CFG_PRESCALE_W];
+  end
 
   // timing and throttle configuration
   always_comb begin

@@ -63,8 +63,10 @@ module gt_csr_shadow
     localparam logic [DATA_W-1:0] Reset = SHADOW_RESET[word];
     localparam bit IsDelay = word >= LINK_DELAY_SHADOW
         && word < LINK_DELAY_SHADOW + LINK_DELAY_COUNT * LINK_DELAY_SHADOW_STEP;
+    localparam bit ApplyAtWrite = SHADOW_APPLY_WRITE[word];
 
     logic              write_hit;
+    logic              write_apply;
     logic              delay_hit;
     logic              delay_load;
     logic [DATA_W-1:0] delay_word;
@@ -87,7 +89,10 @@ module gt_csr_shadow
       assign delay_word = '0;
     end
 
-    assign delay_load = delay_hit && bxa_shadow_delay_apply;
+    assign delay_load  = delay_hit && bxa_shadow_delay_apply;
+
+    // a word applied by its own write takes it into every copy, ahead of any apply or repair
+    assign write_apply = ApplyAtWrite && write_hit;
 
     always_comb begin
       staging_d = staging_q[word];
@@ -112,6 +117,9 @@ module gt_csr_shadow
       if (!rst_n) begin
         applied_q[word] <= Reset;
         applied_parity_q[word] <= ^Reset;
+      end else if (write_apply) begin
+        applied_q[word] <= staging_d;
+        applied_parity_q[word] <= ^staging_d;
       end else if (delay_load) begin
         applied_q[word] <= delay_word;
         applied_parity_q[word] <= ^delay_word;
@@ -121,14 +129,17 @@ module gt_csr_shadow
       end
     end
 
-    // active copy, loaded at BC0, with a late auto-align result or repaired,
-    // then flipped by an injection
+    // active copy, loaded at BC0 or by its write, with a late auto-align
+    // result or repaired, then flipped by an injection
     assign repair_hit = scrub_shadow_repair && scrub_shadow_repair_index == SHADOW_INDEX_W'(word);
 
     always_comb begin
       active_d = shadow_active[word];
       parity_d = shadow_active_parity[word];
-      if (delay_load) begin
+      if (write_apply) begin
+        active_d = staging_d;
+        parity_d = ^staging_d;
+      end else if (delay_load) begin
         active_d = delay_word;
         parity_d = ^delay_word;
       end else if (tcd_shadow_apply) begin
@@ -143,7 +154,8 @@ module gt_csr_shadow
       end
     end
 
-    assign active_load = tcd_shadow_apply || delay_load || repair_hit || inject_hit_q[word];
+    assign active_load = write_apply || tcd_shadow_apply || delay_load || repair_hit
+        || inject_hit_q[word];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -161,7 +173,9 @@ module gt_csr_shadow
     assign active_bad = ^{shadow_active[word], shadow_active_parity[word]};
 
     always_comb begin
-      if (delay_load) begin
+      if (write_apply) begin
+        config_d = staging_d;
+      end else if (delay_load) begin
         config_d = delay_word;
       end else if (tcd_shadow_apply) begin
         config_d = staging_q[word];

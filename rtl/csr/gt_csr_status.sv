@@ -30,12 +30,13 @@ module gt_csr_status
     // events raised inside the register block
     input  logic                                    scrub_status_parity,
     input  logic                                    spy_status_done,
+    input  logic                                    ldq_status_drop,
     // interrupt
     input  logic            [IRQ_MASK_ENABLE_W-1:0] ctrl_irq_mask,
     output logic                                    irq_o
 );
 
-  localparam int unsigned IrqW = IRQ_STATUS_CAL_DONE_LSB + 1;
+  localparam int unsigned IrqW = IRQ_STATUS_LDQ_DROP_LSB + 1;
   localparam int unsigned PhasesPerWord = DATA_W / HIST_INDEX_W;
   localparam int unsigned PhaseWord = 14;
   localparam int unsigned NumReadWords = PhaseWord + HIST_PHASE_COUNT;
@@ -115,6 +116,7 @@ module gt_csr_status
     irq_event[IRQ_STATUS_READOUT_ERROR_LSB] = readout_error_q;
     irq_event[IRQ_STATUS_RUN_MERGE_LSB] = run_merge_q;
     irq_event[IRQ_STATUS_CAL_DONE_LSB] = cal_done_q;
+    irq_event[IRQ_STATUS_LDQ_DROP_LSB] = ldq_status_drop;
   end
 
   // Sticky status bits. An event in the same cycle as a write of 1 to its

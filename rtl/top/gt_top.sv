@@ -205,6 +205,10 @@ module gt_top
 
   logic                                                          halo_out_unused;
 
+  gt_ldq_cfg_t                                                   csr_ldq_cfg;
+  logic                                                          csr_ldq_cfg_write;
+  logic                                                          ldq_cfg_unused;
+
   // reset synchronizer, released on the second rising edge after rst_n rises
   gt_rst_sync u_rst_sync (
       .clk       (clk),
@@ -647,7 +651,15 @@ module gt_top
       .axis_csr_tdata      (m_axis_tdata),
       .axis_csr_tlast      (m_axis_tlast),
       .axis_csr_tvalid     (m_axis_tvalid),
-      .axis_csr_tready     (m_axis_tready)
+      .axis_csr_tready     (m_axis_tready),
+      .csr_ldq_cfg         (csr_ldq_cfg),
+      .csr_ldq_cfg_write   (csr_ldq_cfg_write),
+      .ldq_csr_fill        ('0),
+      .ldq_csr_copied      (1'b0),
+      .ldq_csr_dropped     (1'b0)
   );
+
+  // no local-DAQ unit in this tree yet, so its settings are left unread and its status is idle
+  assign ldq_cfg_unused = ^{csr_ldq_cfg, csr_ldq_cfg_write};
 
 endmodule
