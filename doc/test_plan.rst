@@ -771,6 +771,42 @@ Registers
    * - spy capture cut at 512 beats
      - ``gt_csr_spy_cov.c_spy_capture_truncated``
      - ``csr_spy``
+   * - write of ``LDQ_CFG``, applied at the write
+     - ``gt_csr_cov.c_ldq_cfg_write``
+     - ``csr_map``, ``csr_shadow``
+   * - write of ``LDQ_CFG`` with no byte strobe
+     - ``gt_csr_cov.c_ldq_cfg_write_no_strobes``
+     - ``csr_map``
+   * - write of ``LDQ_CFG`` while ``CTRL.SHADOW_HOLD`` is set
+     - ``gt_csr_cov.c_ldq_cfg_write_held``
+     - ``csr_hold``
+   * - write of ``LDQ_CFG`` in the apply cycle
+     - ``gt_csr_cov.c_ldq_cfg_write_meets_apply``
+     - ``csr_shadow``
+   * - scrub repair of ``LDQ_CFG``
+     - ``gt_csr_cov.c_ldq_cfg_repair``
+     - ``csr_shadow``
+   * - write of ``LDQ_CFG`` in the cycle of its repair
+     - ``gt_csr_cov.c_ldq_cfg_write_meets_repair``
+     - ``csr_shadow``
+   * - write of ``LDQ_STATUS`` with ``HIGH_WATER`` above zero
+     - ``gt_csr_cov.c_ldq_high_water_clear``
+     - none yet
+   * - write of ``LDQ_STATUS`` in a cycle in which the fill changes
+     - ``gt_csr_cov.c_ldq_high_water_clear_fill_change``
+     - none yet
+   * - fragment copied to the local-DAQ buffer
+     - ``gt_csr_cov.c_ldq_copied``
+     - none yet
+   * - counter clear in the cycle of a copied fragment
+     - ``gt_csr_cov.c_ldq_copied_meets_clear``
+     - none yet
+   * - selected fragment dropped
+     - ``gt_csr_cov.c_ldq_dropped``
+     - none yet
+   * - counter clear in the cycle of a dropped fragment
+     - ``gt_csr_cov.c_ldq_dropped_meets_clear``
+     - none yet
 
 Calibration sequencer
 ---------------------
