@@ -28,6 +28,7 @@ class Register:
     count: int
     stride: int
     fields: dict
+    apply: str = "bc0"
 
     def address(self, index=0):
         if not 0 <= index < self.count:
@@ -89,6 +90,7 @@ class RegisterMap:
                 count=entry.get("count", 1),
                 stride=entry.get("stride", 4),
                 fields=fields,
+                apply=entry.get("apply", "bc0"),
             )
         self.by_address = {}
         for reg in self.registers.values():

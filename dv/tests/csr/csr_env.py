@@ -23,9 +23,15 @@ class Register:
     access: str
     shadow: bool
     ram: bool
+    apply: str = "bc0"
     addrs: list = field(default_factory=list)
     resets: list = field(default_factory=list)
     fields: dict = field(default_factory=dict)
+
+    @property
+    def applied_at_write(self):
+        """A shadowed register applied by its own write as well as at BC0."""
+        return self.shadow and self.apply == "write"
 
     @property
     def mask(self):
@@ -70,7 +76,8 @@ def load_map(folder):
     output = subprocess.run([str(program)], check=True, capture_output=True, text=True).stdout
 
     registers = {raw["name"]: Register(raw["name"], raw["access"], bool(raw.get("shadow")),
-                                       bool(raw.get("ram"))) for raw in description}
+                                       bool(raw.get("ram")), raw.get("apply", "bc0"))
+                 for raw in description}
     for line in output.splitlines():
         words = line.split()
         if words[0] == "R":
@@ -132,6 +139,9 @@ CAL_STATUS = layout([("armed", 1, 1), ("running", 1, 1), ("done", 1, 1), ("pendi
                      ("step", 3, 1), ("pulse", 8, 1), ("passes", 16, 1)])
 CAL_EVENTS = layout([("fired", 1, 1), ("read_out", 1, 1), ("refused", 1, 1), ("missed", 1, 1),
                      ("skipped", 1, 1), ("done", 1, 1)])
+LDQ_SELECT = layout([("normal", 1, 1), ("calibration", 1, 1), ("empty", 1, 1),
+                     ("rejected", 1, 1), ("lost", 1, 1), ("flushed", 1, 1)])
+LDQ_CFG = layout([("enable", 1, 1), ("select", 6, 1), ("prescale", 16, 1)])
 INJECT = layout([("target", 3, 1), ("link", 5, 1), ("bit_a", 7, 1), ("bit_b", 7, 1), ("word", 2, 1)])
 TL_EVENTS = layout([("bad_frame", 1, 1), ("lock_lost", 1, 1), ("mismatch", 1, 1)])
 RL_EVENTS = layout([("crc", 1, 1), ("length", 1, 1), ("timeout", 1, 1), ("missing", 1, 1),
@@ -152,7 +162,7 @@ INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "tcd
           "srp_csr_halo_missing",
           "l1b_csr_events", "l1b_csr_next_event", "rin_csr_events", "evb_csr_reject",
           "evb_csr_occupancy", "cal_csr_status", "cal_csr_events", "axis_csr_tdata", "axis_csr_tlast", "axis_csr_tvalid",
-          "axis_csr_tready"]
+          "axis_csr_tready", "ldq_csr_fill", "ldq_csr_copied", "ldq_csr_dropped"]
 
 TOP_INPUTS = ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "tl_data_i",
               "tl_valid_i", "rl_data_i", "rl_valid_i", "fc_cmd_i", "fc_strobe_i", "m_axis_tready"]

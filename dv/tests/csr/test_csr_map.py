@@ -44,7 +44,8 @@ async def reset_values(dut):
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def access_types(dut):
-    """rw registers keep their field bits, ro ones refuse writes, wo reads zero, W1C ignores zeros."""
+    """rw registers keep their field bits, ro ones refuse writes, wo reads zero, W1C ignores
+    zeros, wc takes any write, and only a word applied at its write changes its active copy."""
     env = Env(dut)
     await env.start()
     rng = env.random
@@ -68,6 +69,10 @@ async def access_types(dut):
             elif reg.access == "wo":
                 await env.write(addr, 0)
                 expected[addr] = 0
+            elif reg.access == "wc":
+                # a write of any value is accepted, and with the inputs idle the word stays at reset
+                await env.write(addr, rng.getrandbits(32))
+                expected[addr] = reset
             else:
                 await env.write(addr, 0xFFFFFFFF)
                 expected[addr] = 0
@@ -79,11 +84,15 @@ async def access_types(dut):
             read &= ~status.fields["THROTTLE"][1]
         assert read == value, f"0x{addr:04X}: read 0x{read:08X}, expected 0x{value:08X}"
 
-    # shadowed registers keep their active copy until the apply
+    # shadowed registers keep their active copy until the apply, unless applied at the write
     for reg in env.regs.values():
         if reg.shadow:
             for addr, reset in zip(reg.addrs, reg.resets):
-                assert await env.read(addr + ACTIVE_OFFSET) == reset, f"{reg.name} applied early"
+                active = await env.read(addr + ACTIVE_OFFSET)
+                if reg.applied_at_write:
+                    assert active == expected[addr], f"{reg.name} not applied at its write"
+                else:
+                    assert active == reset, f"{reg.name} applied early"
 
 
 def unmapped_addresses(env):
@@ -133,7 +142,7 @@ async def byte_strobes(dut):
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
         return ((old & ~byte_mask) | (new & byte_mask)) & mask
 
-    for name in ("SCRATCH", "SRP_THR", "STRIP_MAP", "THROTTLE_WARN", "SEGMENT_A"):
+    for name in ("SCRATCH", "SRP_THR", "STRIP_MAP", "THROTTLE_WARN", "SEGMENT_A", "LDQ_CFG"):
         reg = env.reg(name)
         index = rng.randrange(len(reg.addrs))
         addr = reg.addrs[index]
@@ -144,6 +153,9 @@ async def byte_strobes(dut):
             value = merge(value, data, strb, reg.mask)
             read = await env.read(addr)
             assert read == value, f"{name} strobe {strb:04b}: 0x{read:08X}, expected 0x{value:08X}"
+            if reg.applied_at_write:
+                read = await env.read(addr + ACTIVE_OFFSET)
+                assert read == value, f"{name} active, strobe {strb:04b}: 0x{read:08X}"
 
     if env.top:
         return

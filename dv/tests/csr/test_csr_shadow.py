@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from csr_env import (ACTIVE_OFFSET, BROADCAST_BC0, BXA_CFG, CAL_CFG, CAL_STEP, INJECT,
-                     READOUT_CFG, SEGMENT,
+                     LDQ_CFG, LDQ_SELECT, READOUT_CFG, SEGMENT,
                      SRP_CFG, TET_CFG, THROTTLE_CFG, THROTTLE_LEVEL, TIME_CFG, TIMING, TIMING_CFG,
                      TPG_CFG, Env, layout, member)
 
@@ -31,6 +31,8 @@ class Model:
         addr = reg.addrs[index]
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
         self.words[addr] = (self.words[addr] & ~byte_mask | data & byte_mask) & reg.mask
+        if reg.applied_at_write:
+            self.active[addr] = self.words[addr]
 
     def apply(self):
         for addr in self.active:
@@ -124,6 +126,12 @@ def expected_ports(model):
         steps=f("CAL_CFG", "STEPS"), loop_enable=f("CAL_CFG", "LOOP"),
         zs_mode=f("CAL_CFG", "ZS_MODE"), period=f("CAL_CFG", "PERIOD"),
         fire_bunch=f("CAL_FIRE", "FIRE_BUNCH"), delay=f("CAL_FIRE", "DELAY"), step=steps))
+    select = pack(LDQ_SELECT, dict(
+        normal=f("LDQ_CFG", "SEL_NORMAL"), calibration=f("LDQ_CFG", "SEL_CAL"),
+        empty=f("LDQ_CFG", "SEL_EMPTY"), rejected=f("LDQ_CFG", "SEL_REJECTED"),
+        lost=f("LDQ_CFG", "SEL_LOST"), flushed=f("LDQ_CFG", "SEL_FLUSHED")))
+    ports["csr_ldq_cfg"] = pack(LDQ_CFG, dict(
+        enable=f("LDQ_CFG", "ENABLE"), select=select, prescale=f("LDQ_CFG", "PRESCALE")))
     return ports
 
 
@@ -142,7 +150,8 @@ CONFIG_REGISTERS = [r for r in ("ORBIT_LEN", "TIMING_CFG", "LRX_CFG", "LINK_DELA
                                 "TIME_PED", "TIME_AMP", "RIN_TIMEOUT", "FORCE_MASK",
                                 "FILTER_CFG", "FILTER_MIN_STAGE", "FILTER_MAX_STAGE",
                                 "FILTER_PEDESTAL", "FILTER_THR_LOSS", "HIST_MASK", "CAL_CFG",
-                                "CAL_FIRE", "CAL_STEP", "CAL_MASK", "MET_CFG", "MET_COEF")]
+                                "CAL_FIRE", "CAL_STEP", "CAL_MASK", "MET_CFG", "MET_COEF",
+                                "LDQ_CFG")]
 
 
 async def write_all(env, model, orbit_len=None):
@@ -209,7 +218,8 @@ async def write_near_apply(env, addr, data, delay):
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def write_in_apply_cycle(dut):
-    """A write completing in the apply cycle lands in staging only, one a cycle earlier is applied."""
+    """A write completing in the apply cycle lands in staging only, one a cycle earlier is applied,
+    and a word applied at its write keeps the write in either case."""
     env = Env(dut)
     await env.start()
     addr = env.addr("TET_MAX")
@@ -225,6 +235,19 @@ async def write_in_apply_cycle(dut):
 
     await write_near_apply(env, addr, 0x00012345, 1)
     assert await env.read(addr + ACTIVE_OFFSET) == 0x00012345, "write before the apply cycle lost"
+
+    # a word applied at its write keeps the write when an apply meets it
+    reg = env.reg("LDQ_CFG")
+    assert reg.applied_at_write
+    addr = reg.addrs[0]
+    await env.write(addr, 0x00030005)
+    for delay, data in ((0, 0x0007007F), (1, 0x0002001A)):
+        await write_near_apply(env, addr, data, delay)
+        assert await env.read(addr) == data
+        assert await env.read(addr + ACTIVE_OFFSET) == data, f"apply {delay} cycles after the write"
+        port = int(dut.csr_ldq_cfg.value)
+        assert member(port, LDQ_CFG, "prescale") == data >> 16
+        assert member(port, LDQ_CFG, "enable") == data & 1
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
@@ -400,14 +423,15 @@ async def bad_word_held_at_port(dut):
     cases = [("TET_MIN", 0, 3), ("LINK_DELAY", 2, 30), ("SRP_THR", 17, 16), ("ZS_THR", 0, 9),
              ("TIME_CFG", 0, 18), ("TIME_AMP", 0, 17), ("FORCE_MASK", 31, 24), ("ORBIT_LEN", 0, 6),
              ("HIST_MASK", 0, 31), ("CAL_CFG", 0, 9), ("CAL_FIRE", 0, 20), ("CAL_STEP", 7, 16),
-             ("CAL_MASK", 3, 0)]
+             ("CAL_MASK", 3, 0), ("LDQ_CFG", 0, 16)]
     for count, (name, index, bit) in enumerate(cases, start=1):
         reg = env.reg(name)
         addr = reg.addrs[index]
-        applied = model.active[addr]
         staged = rng.getrandbits(32) & reg.mask
         await env.write(addr, staged)
         model.write(reg, index, staged)
+        # a word applied at its write has the staged value as its last applied copy
+        applied = model.active[addr]
         await inject_behind_scrub(env, name, index, bit)
         stored = await env.read(addr + ACTIVE_OFFSET)
         assert stored == applied ^ (1 << bit), f"{name}: active read 0x{stored:08X}"
@@ -435,6 +459,54 @@ async def bad_word_held_at_port(dut):
         assert seen == value, f"after the apply: {name} 0x{seen:X}, expected 0x{value:X}"
     await watch_ports(env, model, scrub_round)
     assert await env.read(addr + ACTIVE_OFFSET) == 0x00012345
+
+
+@cocotb.test(timeout_time=80, timeout_unit="us")
+async def write_meets_repair(dut):
+    """A write of a word applied at its write that completes in the cycle in which the scrubber
+    repairs the word is in force: every copy and the port take the written value."""
+    env = Env(dut)
+    await env.start()
+    model = Model(env)
+    parity = env.reg("PARITY_STATUS")
+    reg = env.reg("LDQ_CFG")
+    addr = reg.addrs[0]
+    await env.write(addr, 0x00050003)
+    model.write(reg, 0, 0x00050003)
+    await inject_behind_scrub(env, "LDQ_CFG", 0, 1)
+    assert await env.read(addr + ACTIVE_OFFSET) == 0x00050003 ^ 0x2
+
+    # the repair comes two cycles after the word's index is issued, and a write set up in
+    # that cycle completes two cycles later
+    position = [word_addr for _, _, word_addr in env.shadow_words()].index(addr)
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.u_scrub.index_s0_q.value) == position:
+            break
+    data = 0x0009007E
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = addr
+    dut.pwdata.value = data
+    dut.pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.pready.value) == 1, "write not completing in the planned cycle"
+    assert int(dut.u_scrub.scrub_shadow_repair.value) == 1, "no repair in the write cycle"
+    assert int(dut.u_scrub.scrub_shadow_repair_index.value) == position
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    model.write(reg, 0, data)
+
+    await watch_ports(env, model, 8)
+    assert await env.read(addr) == data
+    assert await env.read(addr + ACTIVE_OFFSET) == data, "the repair overwrote the write"
+    assert parity.field_value(await env.read(parity.addrs[0]), "COUNT") == 1
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
