@@ -512,6 +512,13 @@ Shadow hold
 
 gt_csr gates the apply of gt_tcd with ``CTRL.SHADOW_HOLD`` as stored, so a write of ``CTRL`` that completes in the apply cycle acts from the next BC0. The gated apply loads the active and last-applied copies and the configuration register, and its registered copy is the apply strobe of gt_bxa, which sets ``HIST_STATUS.APPLIED`` from it. No other unit sees the apply. Units copy their settings from the configuration register when the BC0-tagged crossing reaches them, and while the hold is set that register keeps the values in use, so every tagged crossing copies the same settings again. Staged words, auto-align delays included, stay in the staging copies, and the first BC0 after the hold is cleared loads them all in one cycle. The scrubber and error injection act on the active copies as usual while the hold is set.
 
+Local-DAQ registers
+-------------------
+
+``LDQ_CFG`` is a shadowed word that is applied at its write. The write that completes in cycle ``W`` loads the staging, active and last-applied copies and the configuration register at the end of ``W``, so ``csr_ldq_cfg`` carries the new value from ``W + 1``. A write has priority over the BC0 apply and over a repair of the word in the same cycle, and the hold does not gate it, so the apply at BC0 only loads the value again. Parity, scrub and injection treat the word like any other shadowed word. ``gt_csr_shadow`` finds such words in the constant ``SHADOW_APPLY_WRITE`` of the register package. ``csr_ldq_cfg_write`` is registered from the write decode and is high in ``W + 1`` only, whatever the strobes, because gt_ldq restarts its prescale count on every write.
+
+``gt_csr_ldq`` holds ``LDQ_STATUS`` and the two counters. The fill and the copied and dropped pulses of gt_ldq are registered at the block edge like every other event, and ``FILL`` reads the registered fill. The high-water register compares the fill at the port, so it is never below ``FILL`` except in the cycle after a write of ``LDQ_STATUS`` has cleared it. ``LDQ_COPIED`` and ``LDQ_DROPPED`` are 32-bit saturating counters whose clear wins over a count, and the registered drop pulse sets ``IRQ_STATUS.LDQ_DROP`` two cycles after the pulse at the port.
+
 Changes from the plan
 ---------------------
 
