@@ -1,5 +1,5 @@
-# Command lines of the simulator (Poppy), synthesis (gatesyn), equivalence (eqcheck) and
-# the router (laypnr).
+# Command lines of the simulator (Poppy), synthesis (gatesyn), equivalence (eqcheck), the
+# router (laypnr) and the formatter (Verible).
 # Included by the top Makefile, and run as `make -f tools/tools.mk sim-run`
 # by dv/run.py inside each test folder.
 
@@ -28,6 +28,9 @@ sim-run:
 	  $(if $(SIM_TWO_STATE),--two-state=random:$(SIM_SEED) --two-state-module $(SIM_TWO_STATE)) \
 	  $(if $(SIM_GATE_LEVEL),$(GLS_SIM_FLAGS)) \
 	  $(SIM_PLUSARGS)
+
+# the formatter with its default options, printing the file named last in its formatted form
+FORMAT = verible-verilog-format
 
 # synthesis lint: $(call elab_cmd,FILELISTS,TOP,PARAMS)
 elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches \
