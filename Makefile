@@ -53,10 +53,13 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint test coverage coverage-report elab formal mutants mutant-proofs model regs synth gls equiv pnr pnr-unit clean
+.PHONY: all lint lint-format test coverage coverage-report elab formal mutants mutant-proofs model regs synth gls equiv pnr pnr-unit clean
 all: lint test elab
 
-lint:
+# every RTL file, the generated register package included, must equal the formatter's output
+FORMAT_FILES = $(sort $(shell find rtl -name '*.sv'))
+
+lint: lint-format
 	@$(foreach b,$(SKIPPED),echo "lint: skipped $(b), no source for its top";)
 	@set -e; $(foreach b,$(BUILDS), \
 	  echo "lint $(b)"; \
@@ -66,6 +69,20 @@ lint:
 	  $(SLANG) $(SLANG_FLAGS) --top $(call build_top,$(b)) \
 	    $(addprefix -G ,$(call build_params,$(b))) \
 	    $(addprefix -F ,$(call build_lists,$(b)));)
+
+lint-format:
+	@command -v $(firstword $(FORMAT)) > /dev/null || \
+	  { echo "lint: the formatter $(firstword $(FORMAT)) is not installed"; exit 1; }
+	@mkdir -p $(BUILD); status=0; \
+	for file in $(FORMAT_FILES); do \
+	  if ! $(FORMAT) $$file > $(BUILD)/formatted.sv; then \
+	    echo "lint: the formatter failed on $$file"; status=1; \
+	  elif ! cmp -s $$file $(BUILD)/formatted.sv; then \
+	    echo "lint: $$file differs from the formatter's output"; status=1; fi; \
+	done; \
+	rm -f $(BUILD)/formatted.sv; \
+	if [ $$status = 0 ]; then echo "lint: $(words $(FORMAT_FILES)) RTL files formatted"; fi; \
+	exit $$status
 
 elab:
 	@$(foreach b,$(SKIPPED),echo "elab: skipped $(b), no source for its top";)
@@ -108,9 +125,10 @@ mutant-proofs:
 model:
 	$(MAKE) -C model
 
-# register package, C header and register manual from sw/gt_regs.yaml
+# register package, C header and register manual from sw/gt_regs.yaml, the package formatted;
+# REGS_ROOT writes them under another folder
 regs:
-	python3 sw/gen_regs.py
+	python3 sw/gen_regs.py --formatter "$(FORMAT)" $(if $(REGS_ROOT),--root $(REGS_ROOT))
 
 # full-size synthesis at the slow corner with static timing at both corners, outside CI;
 # SYN_MARGIN ps of the period are held back for the layout while the netlist is built

@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
-"""Write the register package, C header and register manual from sw/gt_regs.yaml."""
+"""Write the register package, C header and register manual from sw/gt_regs.yaml, the package
+through the formatter that the RTL is checked against."""
 
 import argparse
 import ast
 import operator
+import shlex
+import subprocess
 import sys
 from pathlib import Path
 
@@ -223,9 +226,17 @@ def package(registers):
                     raise MapError(f"{register.name}: shadowed words not evenly spaced")
                 const("int unsigned", f"{register.name}_SHADOW_STEP", step)
     names += ["SHADOW_APPLY_WRITE", "SHADOW_ADDR", "SHADOW_MASK", "SHADOW_RESET"]
-    at_write = sum(1 << position for position, (r, i) in enumerate(words) if r.applied_at_write)
-    lines.append(f"  localparam logic [{len(words) - 1}:0] SHADOW_APPLY_WRITE = "
-                 f"{len(words)}'h{at_write:0{(len(words) + 3) // 4}X};")
+    terms = []
+    for register in registers:
+        if register.applied_at_write:
+            for index in range(register.count):
+                position = f"{register.name}_SHADOW"
+                if index:
+                    position = f"({position} + {index} * {register.name}_SHADOW_STEP)"
+                terms.append(f"{len(words)}'(1) << {position}")
+    at_write = " | ".join(f"({term})" for term in terms) if len(terms) > 1 else \
+        (terms[0] if terms else "'0")
+    lines.append(f"  localparam logic [{len(words) - 1}:0] SHADOW_APPLY_WRITE = {at_write};")
     lines += sv_word_table("SHADOW_ADDR", 16, [r.address(i) for r, i in words])
     lines += sv_word_table("SHADOW_MASK", WORD, [r.mask for r, i in words])
     lines += sv_word_table("SHADOW_RESET", WORD, [r.resets[i] for r, i in words])
@@ -369,6 +380,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, default=ROOT,
                         help="write the outputs under this folder instead of the repository")
+    parser.add_argument("--formatter", required=True,
+                        help="command that prints a SystemVerilog file, given as its last "
+                             "argument, in the project's format")
     args = parser.parse_args()
     try:
         outputs = generate(load(ROOT / SOURCE))
@@ -378,6 +392,16 @@ def main():
         path = args.root / OUTPUTS[key]
         path.parent.mkdir(parents=True, exist_ok=True)
         path.write_text(text)
+    package = args.root / OUTPUTS["package"]
+    command = shlex.split(args.formatter) + [str(package)]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except OSError as error:
+        sys.exit(f"gen_regs.py: the formatter did not run: {error}")
+    if result.returncode != 0 or not result.stdout:
+        sys.exit(f"gen_regs.py: the formatter failed on {OUTPUTS['package']}: "
+                 f"{result.stderr.strip()[:400]}")
+    package.write_text(result.stdout)
     return 0
 
 

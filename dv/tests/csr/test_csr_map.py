@@ -1,8 +1,8 @@
 """Register map: generated files, reset values, access types, unmapped addresses, strobes, reset."""
 
 import filecmp
+import os
 import subprocess
-import sys
 import tempfile
 from pathlib import Path
 
@@ -16,10 +16,12 @@ GENERATED = ["rtl/pkg/gt_regs_pkg.sv", "sw/gt_regs.h", "doc/registers.rst"]
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def generated_files_current(dut):
-    """The committed package, header and manual equal a fresh generation."""
+    """The committed package, header and manual equal a fresh generation, the package formatted."""
+    # the make target holds the formatter's command, and the runner's make flags are not ours
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
     with tempfile.TemporaryDirectory() as folder:
-        subprocess.run([sys.executable, str(ROOT / "sw" / "gen_regs.py"), "--root", folder],
-                       check=True)
+        subprocess.run(["make", "--no-print-directory", "-s", "-C", str(ROOT), "regs",
+                        f"REGS_ROOT={folder}"], check=True, env=env)
         for name in GENERATED:
             fresh = Path(folder) / name
             assert filecmp.cmp(fresh, ROOT / name, shallow=False), f"{name} is not current"

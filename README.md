@@ -46,7 +46,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 ## Build and test
 
 ```
-make lint       # Verilator -Wall and slang on every shipped build
+make lint       # Verilator -Wall and slang on every shipped build, and every RTL file against the formatter
 make test       # self-checking unit and top-level tests on the simulator
 make elab       # synthesis read of every build: no latch, loop, undriven or multiply driven net
 make formal     # SymbiYosys proofs of event order, slot ownership, block FIFOs, progress and throttle
