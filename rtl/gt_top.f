@@ -14,4 +14,5 @@
 -F evb/evb.f
 -F cal/cal.f
 -F csr/csr.f
+-F ldq/ldq.f
 top/gt_top.sv

@@ -18,6 +18,10 @@
   logic [15:0] m_axis_tkeep;
   logic m_axis_tlast;
   logic m_axis_tvalid;
+  logic [LDQ_WORD_W-1:0] ldq_axis_tdata;
+  logic ldq_axis_tlast;
+  logic ldq_axis_tvalid;
+  logic ldq_axis_tready;
   logic [2:0] throttle;
   logic tp_valid;
   logic [CAL_AMP_W-1:0] tp_amplitude;
@@ -102,6 +106,10 @@
       .m_axis_tlast       (m_axis_tlast),
       .m_axis_tvalid      (m_axis_tvalid),
       .m_axis_tready      (m_axis_tready),
+      .ldq_axis_tdata     (ldq_axis_tdata),
+      .ldq_axis_tlast     (ldq_axis_tlast),
+      .ldq_axis_tvalid    (ldq_axis_tvalid),
+      .ldq_axis_tready    (ldq_axis_tready),
       .throttle_o         (throttle),
       .psel               (psel),
       .penable            (penable),

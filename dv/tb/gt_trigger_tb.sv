@@ -43,6 +43,9 @@ module gt_trigger_tb
 
 `include "gt_top_hookup.svh"
 
+  // local-DAQ port always ready
+  assign ldq_axis_tready = 1'b1;
+
   gt_trigger_monitor u_monitor (
       .clk          (clk),
       .rst_n        (rst_n),

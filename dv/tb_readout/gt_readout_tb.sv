@@ -86,6 +86,9 @@ module gt_readout_tb
 
 `include "gt_top_hookup.svh"
 
+  // local-DAQ port always ready
+  assign ldq_axis_tready = 1'b1;
+
   gt_axis_sink u_sink (
       .clk          (clk),
       .rst_n        (rst_n),

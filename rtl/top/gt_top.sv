@@ -71,6 +71,11 @@ module gt_top
     output logic                                m_axis_tlast,
     output logic                                m_axis_tvalid,
     input  logic                                m_axis_tready,
+    // local-DAQ output
+    output logic [              LDQ_WORD_W-1:0] ldq_axis_tdata,
+    output logic                                ldq_axis_tlast,
+    output logic                                ldq_axis_tvalid,
+    input  logic                                ldq_axis_tready,
     // throttle
     output logic [                         2:0] throttle_o,
     // registers
@@ -207,7 +212,9 @@ module gt_top
 
   gt_ldq_cfg_t                                                   csr_ldq_cfg;
   logic                                                          csr_ldq_cfg_write;
-  logic                                                          ldq_cfg_unused;
+  logic             [    LDQ_FILL_W-1:0]                         ldq_csr_fill;
+  logic                                                          ldq_csr_copied;
+  logic                                                          ldq_csr_dropped;
 
   // reset synchronizer, released on the second rising edge after rst_n rises
   gt_rst_sync u_rst_sync (
@@ -654,12 +661,28 @@ module gt_top
       .axis_csr_tready     (m_axis_tready),
       .csr_ldq_cfg         (csr_ldq_cfg),
       .csr_ldq_cfg_write   (csr_ldq_cfg_write),
-      .ldq_csr_fill        ('0),
-      .ldq_csr_copied      (1'b0),
-      .ldq_csr_dropped     (1'b0)
+      .ldq_csr_fill        (ldq_csr_fill),
+      .ldq_csr_copied      (ldq_csr_copied),
+      .ldq_csr_dropped     (ldq_csr_dropped)
   );
 
-  // no local-DAQ unit in this tree yet, so its settings are left unread and its status is idle
-  assign ldq_cfg_unused = ^{csr_ldq_cfg, csr_ldq_cfg_write};
+  // local-DAQ port, a copy of selected fragments from the event output
+  gt_ldq u_ldq (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .axis_ldq_tdata   (m_axis_tdata),
+      .axis_ldq_tlast   (m_axis_tlast),
+      .axis_ldq_tvalid  (m_axis_tvalid),
+      .axis_ldq_tready  (m_axis_tready),
+      .csr_ldq_cfg      (csr_ldq_cfg),
+      .csr_ldq_cfg_write(csr_ldq_cfg_write),
+      .ldq_axis_tdata   (ldq_axis_tdata),
+      .ldq_axis_tlast   (ldq_axis_tlast),
+      .ldq_axis_tvalid  (ldq_axis_tvalid),
+      .ldq_axis_tready  (ldq_axis_tready),
+      .ldq_csr_fill     (ldq_csr_fill),
+      .ldq_csr_copied   (ldq_csr_copied),
+      .ldq_csr_dropped  (ldq_csr_dropped)
+  );
 
 endmodule
