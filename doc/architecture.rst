@@ -70,6 +70,10 @@ Units
      - 1
      - APB4 registers, staging, active and last-applied copies, parity scrub, counters, calibration commands and counters, spy buffer
      - two 256 x 128 macros for the spy buffer
+   * - gt_ldq
+     - 1
+     - local-DAQ selection, prescale, admission and fill, pair writer, prefetching reader, 32-bit local port
+     - two 256 x 256 macros for the buffer, flops for the 1,024 end-of-fragment bits
 
 Port registers
 --------------
@@ -507,6 +511,58 @@ A start or stop pulse is held in a command register until the next decision. The
 
 The unit has 215 flops in the RTL, all with an asynchronous reset. Synthesis of the unit alone keeps 212 of them, because flops with the same input, such as the fired pulse and ``tp_valid_o``, are merged, and gives 1,025 cells. Its layout estimate meets the 2,604 ps clock with 130 ps to spare, with the unit's ports timed as top-level ports. The latest path runs from ``xing_start`` of the broadcast through the decision to the enable of the pass count.
 
+Local-DAQ port
+--------------
+
+``gt_ldq`` copies selected fragments from the event output to the local port. It sees the main stream only through a register of the beats transferred (``m_axis_tvalid`` and ``m_axis_tready`` high), the same signals that the spy buffer taps, and it drives nothing back, so the event builder and the throttle do not depend on it. It never sees a resync. A cut fragment reaches it as a short fragment whose trailer comes early.
+
+The unit is split into the tap register and the RAM in ``gt_ldq``, the selection and accounting in ``gt_ldq_admit``, the pair writer in ``gt_ldq_writer`` and the reader in ``gt_ldq_reader``. The buffer is ``gt_ram_sp`` of 512 words of 256 bits, two ``fakeram7_256x256`` one above the other. A word holds a pair of beats, beat ``2j`` in the low half, and 512 pairs of end bits in flops record whether the pair ends a fragment in its low or its high beat. Every fragment starts in a new pair.
+
+Cycle numbers count from the transfer of a beat on the main port in cycle ``T``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work
+   * - T + 1
+     - The beat is in the tap register. A header is decided with the settings, the write pulse and the fill of this cycle. A beat of an admitted copy enters the pair writer, and the beat that ends a pair (an odd beat, or a trailer) closes it.
+   * - T + 2
+     - ``ldq_csr_copied`` or ``ldq_csr_dropped`` pulses for a header, and the reservation is in the fill. The closed pair waits for a write slot, at most two pairs waiting.
+   * - T + 3
+     - The unused reservation of a cut copy has left the fill, for a trailer transferred in ``T``.
+   * - T + 4
+     - Latest cycle in which a pair closed at ``T + 1`` is written.
+   * - T + 6 or T + 7
+     - Word 0 of the pair at the local port, when nothing is ahead of it and ``ldq_axis_tready`` is high, for a pair whose last beat was transferred in ``T``.
+
+Selection and admission
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The prescale count runs down from ``PRESCALE - 1`` to zero, so a physics normal fragment is picked by a compare with zero and no remainder is formed. A physics normal header loads ``PRESCALE - 1`` (0 for a prescale of 0 or 1) when the count is zero or a write pulse comes with it, and counts down by one otherwise. A write pulse without such a header sets the count to zero. The pulse of a write in the decision cycle therefore restarts the count before that header, as ``csr_ldq_cfg_write`` comes one cycle after the APB access completes and the tap register delays the header by the same cycle. Types 5 to 7 are never selected.
+
+The fill and the room (512 pairs less the fill) are kept as two counters of pairs. The fill is always even in beats, so a header of ``L`` beats fits when ``L`` is at most twice the room, which is one compare with no round-up before it. An admitted header adds ``ceil(L / 2)`` pairs, a pair released on the port takes one away in the cycle after its last word is taken, and the cycle after a trailer the pairs that the copy reserved but never began leave as well. The three changes meet in one 10-bit adder per counter. A countdown loaded with ``ceil(L / 2) - 1`` at the header and lowered at each even beat of the copy gives the pairs left at the trailer. ``ldq_csr_fill`` is the fill counter in beats and ``ldq_csr_copied`` and ``ldq_csr_dropped`` are registers, so ``gt_csr`` keeps the high-water mark and the counters from registers only.
+
+Pair writer
+~~~~~~~~~~~
+
+The even beat of a pair waits in a 128-bit register for its partner. The odd beat, or a trailer in the even position, closes the pair into one of two waiting entries, which hold the 256 bits and the two end bits until the pair is written. A pair closed by a trailer alone is written with the trailer in both halves, and the high half is never sent.
+
+Writes and reads alternate on the single port. A read may take only an odd cycle, and a write takes every even cycle and every odd cycle that no read takes. With strict alternation a pair closed early by a trailer would cost half a write slot that never comes back, and back-to-back fragments of odd length, which the output handler sends without a gap, would fill any number of waiting entries. Pairs close at most twice in three cycles, because a trailer alone in a pair follows a full pair and a header needs its second beat, and the reader takes at most one read slot in four cycles once it runs, because a pair gives at least four words. Two waiting entries are therefore enough, and the checker of ``gt_ldq_writer`` asserts this limit and the write by ``T + 4`` in every simulation. Pairs are written in order, so the write address is a counter of the pairs written.
+
+Reader
+~~~~~~
+
+The reader reads pair after pair up to the pairs written, so no RAM word written before reset or never written reaches the port. The macros hold their read data until the next read, and a write to the other macro or to another word does not change it. The pair read ahead therefore waits at the RAM output, and the next read is made only after the current-pair register has taken it. The current-pair register sends its words, low beat first and word 0 of each beat first, into the port register through an eight-way multiplexer. A pair whose low beat is a trailer ends after word 3. The port register loads whenever it is empty or its word is taken, and the current-pair register loads the pair waiting at the RAM output in the same cycle as its last word moves on, so the port sends one word every cycle across pairs and fragments while ``ldq_axis_tready`` is high. A pair gives at least four words and the next read comes at most two cycles after the current register takes a pair, so the prefetch stays ahead.
+
+A pair is released when the port register holds its last word and ``ldq_axis_tready`` is high. That release reaches the fill counters through one AND gate and the carry input of their adders, which is the only path from a port input into the accounting.
+
+Timing
+~~~~~~
+
+Every stage is one compare, one count or one multiplexer: the header decision is the compare of ``L`` with the room beside the prescale compare with zero, the counters take one 10-bit add, the end bits are read through a 512-way multiplexer into a register at the read, and the port word is one eight-way multiplexer from the current-pair register. ``ldq_axis_tready`` drives the load enables of the port and current-pair registers, about 290 flops.
+
 Shadow hold
 -----------
 
@@ -529,4 +585,5 @@ The plan was followed with these changes, each reflected in :doc:`interface`:
 * Incoming halo words are buffered by crossing count rather than by bunch stamp. Each stamp is placed at the crossing nearest to the tile's newest out word, using the orbit length, so the bunches on either side of an orbit wrap never share a ring entry and an orbit length that is not a multiple of 16 costs no on-time word.
 * The calibration crossing is decided in its phase 3 at the ports, so only the L1A of a strobe at phase 0 or 1 of that crossing reaches the latency buffer in time to be marked. An L1A of a later misplaced strobe is a physics event.
 * A crossing that a resync strobe cuts short before its phase 3 still decides a pending calibration crossing, so a record can never wait 65,536 crossings for its count to come round, but it fires nothing and does not count as the start of an orbit.
+* The local-DAQ buffer lends an odd cycle that no read takes to a waiting pair, because writes on even cycles alone cannot keep up with back-to-back fragments of odd length.
 * Every register access takes one wait state, not only reads of the spy buffer. The address is latched in the setup phase and decoded in the wait state, because the read mux over all register blocks did not fit behind the input delay of ``paddr`` in one cycle.

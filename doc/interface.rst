@@ -879,7 +879,7 @@ Every beat transferred on the main port (``m_axis_tvalid`` and ``m_axis_tready``
 Selection
 ~~~~~~~~~
 
-``LDQ_CFG`` holds an enable, one select bit per kind of fragment and a 16-bit prescale. A fragment is a calibration fragment when header status bit 12 is set, whatever its type, and otherwise of the kind given by its type (normal, empty, rejected, lost or flushed). A normal fragment without status bit 12 is a physics normal fragment. Types 5 to 7 do not occur and are never selected. A fragment is selected when ``ENABLE`` is set and:
+``LDQ_CFG`` holds an enable, one select bit per kind of fragment and a 16-bit prescale. A fragment is a calibration fragment when header status bit 12 is set, whatever its type, and otherwise of the kind given by its type (normal, empty, rejected, lost or flushed). A normal fragment without status bit 12 is a physics normal fragment. Types 5 to 7 do not occur and are never selected, whatever their status bit 12. A fragment is selected when ``ENABLE`` is set and:
 
 * it is a calibration fragment and ``SEL_CAL`` is set, or
 * it is a physics normal fragment, ``SEL_NORMAL`` is set and ``n mod P`` is 0, where ``P`` is ``PRESCALE`` (0 acts as 1) and ``n`` is the number of physics normal fragments whose headers were transferred on the main port before this one since the later of reset and the last write of ``LDQ_CFG``, or
@@ -894,7 +894,7 @@ The buffer holds 1,024 beats. A fragment is stored from an even beat position, s
 
 Beats ``2j`` and ``2j + 1`` of a fragment (beat 0 is the header) form a pair, and the pair's two beats leave the fill when the last of its words has been taken on the local port. A fragment truncated by a resync sends fewer beats than its header gives, and the part of its reservation beyond its own ``S`` for the beats actually sent leaves the fill when its trailer has reached the buffer, within 4 cycles of the trailer's transfer on the main port. The decision for a header transferred in cycle ``T`` is made with the fill of cycle ``T + 1``, which counts every release of cycle ``T`` and earlier. A fragment whose ``S`` is exactly the room left is therefore admitted when the local port is stopped, and one beat more is dropped.
 
-While ``ldq_axis_tready`` is high and a word of an admitted fragment that has reached the buffer is waiting, the port sends one word every cycle, across fragment boundaries too. A fragment may begin to leave before its trailer has been transferred on the main port. A beat transferred on the main port in cycle ``T`` reaches the buffer by cycle ``T + 4``. When the buffer holds nothing ahead of a pair and ``ldq_axis_tready`` is high, word 0 of the pair is presented on the local port at most 8 cycles after the transfer of its second beat, or of its first beat alone when that is the trailer.
+While ``ldq_axis_tready`` is high and a word of an admitted fragment that has reached the buffer is waiting, the port sends one word every cycle, across fragment boundaries too. A fragment may begin to leave before its trailer has been transferred on the main port. A pair whose second beat, or whose trailer alone, is transferred on the main port in cycle ``T`` is in the buffer by cycle ``T + 4``. When the buffer holds nothing ahead of a pair and ``ldq_axis_tready`` is high, word 0 of the pair is presented on the local port at most 8 cycles after the transfer of its second beat, or of its first beat alone when that is the trailer.
 
 ``LDQ_STATUS.FILL`` shows the fill and ``HIGH_WATER`` the largest fill since reset or since the last write of ``LDQ_STATUS``. A write of ``LDQ_STATUS``, of any value, clears ``HIGH_WATER``, which from the next cycle on is the largest fill seen since. ``LDQ_COPIED`` and ``LDQ_DROPPED`` are 32 bits, saturate and clear on ``CMD.COUNTER_CLEAR``. A counter clear and a counted event in the same cycle leave the counter at zero.
 

@@ -1004,6 +1004,87 @@ register description. The shadow test applies random values only to the register
 which holds no calibration word, so ``register_copies`` stages random values in every calibration word
 and in ``HIST_MASK`` mid-orbit and reads the active copies before and after the next BC0.
 
+Local-DAQ port
+--------------
+
+The unit test ``ldq_unit`` drives the tap of ``gt_ldq`` with fragments of every type, with and without
+status bit 12, of 2 to 630 beats, some cut short with an early trailer, under random gaps and
+backpressure on the main port and on the local port. It writes ``LDQ_CFG`` at random, within three
+cycles after headers, and with the enable cleared while words are held on the local port, and resets
+the unit in mid-traffic with a header and a settings write in the first cycle after the reset. Its
+reference applies the selection, prescale and admission rules to the beats it drives and the words it
+sees taken, and checks in every cycle the fill, the copied and dropped pulses (one cycle after the
+decision), and every local word and ``tlast`` against the admitted copies in order. Two runs stop the
+local port until the buffer is full and then send a fragment one beat longer than the room left and
+one of exactly the room left. One sends fragments of two to five beats back to back with the local
+port always ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Cover point
+     - Tests
+   * - selected fragment dropped
+     - ``gt_ldq_cov.c_drop``
+     - ``ldq_unit``
+   * - fragment of exactly the room left admitted
+     - ``gt_ldq_cov.c_exact_room``
+     - ``ldq_unit``
+   * - fragment one beat longer than the room left dropped
+     - ``gt_ldq_cov.c_one_beat_over``
+     - ``ldq_unit``
+   * - fill at 1,024 beats
+     - ``gt_ldq_cov.c_fill_full``
+     - ``ldq_unit``
+   * - fill at 1,024 beats with a word held on the local port
+     - ``gt_ldq_cov.c_full_stalled``
+     - ``ldq_unit``
+   * - copy cut short, its unused reservation freed
+     - ``gt_ldq_cov.c_truncated_copy``
+     - ``ldq_unit``
+   * - pair released in the cycle of an admission
+     - ``gt_ldq_cov.c_release_at_admit``
+     - ``ldq_unit``
+   * - header decided in the cycle of a settings write
+     - ``gt_ldq_cov.c_decided_at_write``
+     - ``ldq_unit``
+   * - enable cleared with a word held on the local port
+     - ``gt_ldq_cov.c_enable_cleared_queued``
+     - ``ldq_unit``
+   * - prescale count wrapping, the second pick without a write
+     - ``gt_ldq_cov.c_prescale_wrap``
+     - ``ldq_unit``
+   * - pair closed by a trailer in its low beat
+     - ``gt_ldq_cov.c_trailer_closes_pair``
+     - ``ldq_unit``
+   * - two pairs waiting for their write slots
+     - ``gt_ldq_cov.c_two_pairs_waiting``
+     - ``ldq_unit``
+   * - pair written in an odd cycle that no read takes
+     - ``gt_ldq_cov.c_write_in_read_slot``
+     - ``ldq_unit``
+   * - pair waiting while a read takes the odd cycle
+     - ``gt_ldq_cov.c_write_waits_for_read``
+     - ``ldq_unit``
+   * - words back to back across a fragment boundary
+     - ``gt_ldq_cov.c_back_to_back_fragments``
+     - ``ldq_unit``
+   * - word held on the local port
+     - ``gt_ldq_cov.c_port_stalled``
+     - ``ldq_unit``
+
+The checkers bound to ``gt_ldq`` and ``gt_ldq_writer`` assert in every run that holds the unit: the
+fill against its own count of reservations, releases and freed pairs, never above 1,024 and never
+below zero; admission only with room and a drop only without; pairs written and read in order, no
+write over a pair not yet released and no read past the pairs written; every beat of an admitted
+fragment kept and no other beat; every local word equal to the kept beats in order with ``tlast`` on
+word 3 of each trailer; stable data and valid under backpressure; valid low in reset and in the cycle
+after it; at most two pairs waiting, each written within three cycles of its close. They also assert
+the main port's guarantees that the unit relies on, a trailer after every header and no fragment longer
+than its header's length field.
+
 Checked without a cover point
 -----------------------------
 

@@ -1,0 +1,7 @@
+FILES = ["rtl/common.f", "rtl/macros/macros.f", "dv/bind/common.f", "rtl/ldq/ldq.f",
+         "dv/bind/ldq.f"]
+
+TESTS = [
+    dict(name="ldq_unit", toplevel="gt_ldq", filelists=FILES, module="test_ldq",
+         seeds=[1, 2, 3]),
+]
