@@ -563,6 +563,8 @@ Timing
 
 Every stage is one compare, one count or one multiplexer: the header decision is the compare of ``L`` with the room beside the prescale compare with zero, the counters take one 10-bit add, the end bits are read through a 512-way multiplexer into a register at the read, and the port word is one eight-way multiplexer from the current-pair register. ``ldq_axis_tready`` drives the load enables of the port and current-pair registers, about 290 flops.
 
+Synthesis of the unit alone gives 9,052 cells, 2,176 of them flops, beside the two macros. Its layout estimate meets the 2,604 ps clock with 147 ps to spare, with the unit's ports timed as top-level ports, and the latest path runs from ``ldq_axis_tready`` to the load enable of the current-pair register.
+
 Shadow hold
 -----------
 
