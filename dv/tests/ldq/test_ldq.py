@@ -26,8 +26,8 @@ CFG_RESET = dict(enable=0, normal=0, calibration=0, empty=0, rejected=0, lost=0,
 EVERY_KIND = dict(enable=1, normal=1, calibration=1, empty=1, rejected=1, lost=1, flushed=1,
                   prescale=1)
 
-# the port is latched at the falling edge, so a test of many thousand cycles needs this much
-WATCHDOG_US = 2000
+# about four times the simulated time of the longest test
+WATCHDOG_US = 400
 ROUNDS = 12
 
 
@@ -248,14 +248,13 @@ class Bench:
         self.local_ready_rate = 1.0
         self.full_ready_since = 0
         self.main_enabled = True
-        self.in_reset = True
         self.header_seen = None
         self.write_near_header = 0.0
         self.write_rate = 0.0
         self.cfg_choices = [EVERY_KIND]
         self.hold = None
         self.release_pending = False
-        self.stats = dict(decided_at_write=0, truncated=0, released=0)
+        self.stats = dict(decided_at_write=0, truncated=0, sent=0)
 
     async def start(self):
         dut = self.dut
@@ -277,7 +276,6 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        self.in_reset = True
         self.main.reset()
         self.count_stats()
         self.ref = Reference()
@@ -313,7 +311,6 @@ class Bench:
             assert int(dut.ldq_axis_tvalid.value) == 0, "local valid in reset"
             dut.rst_n.value = 1
             self.release_pending = False
-            self.in_reset = False
             self.full_ready_since = cycle
 
         # outputs of this cycle
@@ -382,7 +379,7 @@ class Bench:
             word = ref.words.popleft()
             ref.port_take(word)
             if word["last"]:
-                self.stats["released"] += 1
+                self.stats["sent"] += 1
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -504,7 +501,7 @@ async def random_traffic(dut):
     assert bench.stats["truncated"] > 0
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@cocotb.test(timeout_time=60, timeout_unit="us")
 async def enable_cleared_with_queue(dut):
     """The enable is cleared under local backpressure with fragments buffered: the copy in
     progress completes, the buffer drains and nothing new is copied; then it is set again."""
@@ -531,7 +528,7 @@ async def enable_cleared_with_queue(dut):
     bench.report()
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@cocotb.test(timeout_time=80, timeout_unit="us")
 async def short_fragments_back_to_back(dut):
     """Fragments of two to five beats, many cut short, back to back on the main port with the
     local port always ready: pairs closed by trailers in consecutive cycles, words back to back
