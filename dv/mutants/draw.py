@@ -12,7 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-UNITS = ["tcd", "lrx", "bxa", "tpg", "tet", "srp", "clu", "met", "cal", "ttx", "l1b", "rin", "evb", "csr"]
+UNITS = ["tcd", "lrx", "bxa", "tpg", "tet", "srp", "clu", "met", "cal", "ttx", "l1b", "rin", "evb", "csr", "ldq"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 NOTE = "# deliberate test bugs, each applied by dv/mutants/run.py to a copy of the tree\n"
 
