@@ -25,6 +25,9 @@ PROOFS = [
     dict(name="l1b_flags", sby="slots/l1b_flags.sby", task="prove"),
     dict(name="rin_slots", sby="slots/rin_slots.sby", task="prove"),
     dict(name="rin_slots_cover", sby="slots/rin_slots.sby", task="cover"),
+    # local-DAQ buffer: fill, copies whole and in order, drops, port handshake
+    dict(name="ldq", sby="ldq/ldq.sby", task="prove"),
+    dict(name="ldq_cover", sby="ldq/ldq.sby", task="cover"),
     # block FIFOs
     dict(name="evb_fifo", sby="fifo/evb_fifo.sby", task="prove"),
     dict(name="evb_fifo_cover", sby="fifo/evb_fifo.sby", task="cover"),

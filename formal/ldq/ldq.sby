@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -F rtl/common.f -F rtl/ldq/ldq.f gt_ldq_fv.sv --top gt_ldq_fv
+prep -top gt_ldq_fv
+
+[files]
+rtl ../../rtl
+gt_ldq_fv.sv
