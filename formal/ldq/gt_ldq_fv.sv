@@ -114,13 +114,14 @@ module gt_ldq_fv
     end
   end
 
-  // the settings change only with their write, or in reset
-  gt_ldq_cfg_t cfg_q;
-  always_ff @(posedge clk) cfg_q <= cfg;
+  // The prescale changes only with a settings write, or in reset. The enable
+  // and select bits are read only at a header and are left free.
+  logic [LDQ_PRESCALE_W-1:0] prescale_q;
+  always_ff @(posedge clk) prescale_q <= cfg.prescale;
 
   always @(posedge clk) begin
     if (rst_n && rst_n_q && !cfg_write) begin
-      assume (cfg == cfg_q);
+      assume (cfg.prescale == prescale_q);
     end
   end
 
@@ -160,7 +161,7 @@ module gt_ldq_fv
   assign decide   = beat_valid_q && beat_header_q;
   assign physics  = beat_type_q == 3'(EVENT_NORMAL) && !beat_cal_q;
   assign period   = cfg.prescale == '0 ? LDQ_PRESCALE_W'(1) : cfg.prescale;
-  assign period_q = cfg_q.prescale == '0 ? LDQ_PRESCALE_W'(1) : cfg_q.prescale;
+  assign period_q = prescale_q == '0 ? LDQ_PRESCALE_W'(1) : prescale_q;
   assign normals  = cfg_write ? '0 : normals_q;
 
   always_comb begin
@@ -399,6 +400,7 @@ module gt_ldq_fv
     cover (!rst_n && rst_n_q && hold_q && copy_q);
     if (rst_n) begin
       cover (drop && need <= LengthW'(BUFFER_BEATS));
+      cover (cfg_write && decide && physics && normals_q != '0 && admit);
       cover (admit && fill_q != '0 && LengthW'(fill_q) + need == LengthW'(BUFFER_BEATS));
       cover (free_valid_q && free_q != '0);
       cover (u_ldq.u_writer.count_q == 2'd2);

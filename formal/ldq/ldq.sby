@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 24
 
 [engines]
 smtbmc bitwuzla
