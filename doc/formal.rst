@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-The proofs check, with SymbiYosys, the rules of the readout path that random simulation reaches least often: the order and number of descriptors, the ownership of the eight event slots and the commit of a slot's flags before its broadcast, the block FIFOs, progress within a bound and the sticky throttle states. Each proof has its own harness under ``formal/``, which instantiates the RTL modules that hold the property, drives their inputs freely and constrains them only by what the specification or the neighbouring unit guarantees. The harness states those guarantees as assumptions and the property as assertions.
+The proofs check, with SymbiYosys, the rules of the readout path that random simulation reaches least often: the order and number of descriptors, the ownership of the eight event slots and the commit of a slot's flags before its broadcast, the block FIFOs, progress within a bound, the sticky throttle states and the buffer of the local-DAQ port. Each proof has its own harness under ``formal/``, which instantiates the RTL modules that hold the property, drives their inputs freely and constrains them only by what the specification or the neighbouring unit guarantees. The harness states those guarantees as assumptions and the property as assertions.
 
 A harness follows one symbolic item rather than keeping a full scoreboard. The item is chosen by a free input (one L1A, one beat of a block, one queue entry) or is an arbitrary constant, so a proof holds for every item. Flops start from any value, and the first cycle of every trace is a reset.
 
@@ -99,8 +99,13 @@ Proofs
      - as ``cal_record``
      - unbounded
      - as ``cal_record``
+   * - ``ldq``
+     - The fill equals the count of beats held and reserved that the specification gives, and never exceeds the buffer. A pair is written only in order and over a released pair, and read only in order after its write, never in the cycle of a write. The beats kept are exactly those of admitted fragments. The tracked beat of an admitted fragment leaves once, as words 0 to 3 or 4 to 7 of its pair in the order of the pairs copied, with ``ldq_axis_tlast`` exactly on word 3 of a trailer, its pair is not ended before it, and no word leaves without a copied pair. Data and ``ldq_axis_tlast`` stay stable while a word waits, and ``ldq_axis_tvalid`` is low in reset and in the cycle after it. The copied and dropped pulses follow the selected headers, one of the two for each and none for others.
+     - ``gt_ldq`` with a buffer of 8 beats (4 pairs, the RAM in flops)
+     - unbounded, k-induction over 4 steps with lemmas
+     - Main stream beats keep data and ``tlast`` while waiting. A fragment has a header with a length field of at least 2 and without ``tlast``, and ends with ``tlast`` at or before the beat that its length gives. The prescale changes only with a settings write or in reset. The enable and select bits, the write pulse, ``ldq_axis_tready`` and reset after the first cycle are free.
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) and ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap, the entry after a popped one included, and that every cycle without a commit write leaves the next committed L1A FIFO entry in the read-ahead stage.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses), ``gt_ldq_chk`` (fill, buffer order, copies against a shadow of the kept beats, port handshake and reset), ``gt_ldq_writer_chk`` (two waiting pairs) and ``gt_ldq_select_chk`` (selection and admission of each header, copied and dropped pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap, the entry after a popped one included, and that every cycle without a commit write leaves the next committed L1A FIFO entry in the read-ahead stage.
 
 Flags before the broadcast
 --------------------------
@@ -120,6 +125,17 @@ Cluster finder candidates
 
 The positions are referenced as one-hot ranks taken from at-least counts along the towers, not as binary prefix sums. The same proof with binary prefix sums also closed, but took about two minutes. No energy is narrowed.
 
+Local-DAQ buffer
+----------------
+
+``ldq`` drives the main stream, the settings and ``ldq_axis_tready`` of ``gt_ldq`` freely and keeps its own model of the unit, built from the specification in the cycles of the unit's tap. The harness registers every beat transferred on the main stream and decides a header in the next cycle, as the tap register does. The settings write pulse comes from the register block one cycle after the access completes, together with the new value, so a pulse in the decision cycle restarts the prescale count before that header. The model counts physics normal headers up, modulo the prescale, where the RTL counts down to zero. Its fill counts beats: an admitted header adds ``S``, a pair leaves in the cycle after its last word is taken, a pair on the port ending on word 7 or on ``ldq_axis_tlast``, and the unused reservation of a cut copy leaves in the third cycle after the trailer's transfer, as the architecture places it.
+
+Pairs are numbered by two counters with a wrap bit, one of the pairs closed by the copies and one of the pairs released on the port. A free input picks one beat as it is transferred. When its fragment is admitted, the harness records the number of its pair and its half, and checks its four words and ``ldq_axis_tlast`` when the port sends that half of that pair. A beat of a fragment that is not admitted must not be kept by the unit. Since the pick is free, the checks hold for every beat, so the local stream is exactly the sequence of admitted beats and a dropped fragment leaves nothing. Reset is a free input after the first cycle, so the proof includes resets in mid-traffic.
+
+The lemmas tie the harness to the RTL: the tap register, the prescale countdown against the count modulo the prescale of the cycle before, the copy in progress with its position and the pairs of its reservation not yet begun, the free of a cut copy, the fill and room counters against the pairs in flight and the reservation not yet closed, the waiting pairs and the write and read counters against the pair numbers, and the prefetched pair, the current pair and the port register against the pairs released and the word on the port. The tracked beat is followed through the tap register, the even-beat register, a waiting entry, the RAM, the RAM output, the current-pair register and the port register, each time with its end bits. Over 3 steps the induction fails on the limit of two waiting pairs, from a state that cannot be reached, and over 4 steps it closes without a lemma for that limit.
+
+The cover run reaches a drop of a fragment that would fit the empty buffer, a settings write in the decision cycle of a physics normal header, a fragment of exactly the room left admitted, a cut copy that frees part of its reservation, two pairs waiting for their write slots, a reset while a copy is in progress and a word waits on the port, words in consecutive cycles across a fragment boundary, and the tracked beat sent as a low half and as the high half of a trailer.
+
 What the proofs leave out
 -------------------------
 
@@ -132,6 +148,7 @@ What the proofs leave out
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
 * ``l1b_flags`` and the proof of mutant m31 reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
 * ``clu_cand`` checks that a listed candidate carries the word that stage 5 formed for its tower and the fine-grain bit held for the last stage, not how the energy, core, isolation and error bits are formed, nor that the fine-grain bits belong to the same crossing. The trigger tests and the checker cover those.
+* ``ldq`` runs with a buffer of 8 beats, where at most 4 pairs are in flight, while the RTL has 1,024 beats. The unit is generic in its depth. The proof frees the unused reservation of a cut copy exactly in the third cycle after the trailer, as the architecture gives, while the specification allows up to four cycles. Progress and latency (one word per cycle while the port is ready, word 0 of a pair within 8 cycles, a pair written within three cycles of its close) are left to the unit test and the checker of ``gt_ldq_writer``, and the fill and counter registers of ``gt_csr`` are not part of the proof.
 * The calibration proofs take the outcome from the latency buffer as a free input and do not check the read-out and refused pulses, the amplitude and mask of a firing or the order of steps and pulses. The unit test checks those against its model. Their model of the start requires the start crossing to follow the decision that took the start, as the RTL does.
 
 Results
@@ -152,3 +169,5 @@ With the L1A FIFO read two entries ahead of the descriptor register, the proofs 
 ``throttle_cause`` first ended in a counterexample, which was a fault of the RTL. The lost report of an L1A comes two cycles after its strobe, and a strobe carrying resync in between let the report set FULL again for the new sequence: a strobe with L1A while the L1A FIFO is full in cycle 1, a strobe with resync in cycle 2, the lost report in cycle 3, and FULL from cycle 4 until the next resync, where READY is expected. A loss reported in a resync cycle or the cycle after now leaves FULL alone, and the proof passes. It fails again on the earlier RTL.
 
 ``cal_record``, ``cal_pulse``, ``cal_counters`` and ``cal_cover`` were added later and run on their own with ``make formal ONLY=cal_*``. Each took 1 to 3 s. The first two are k-induction over 12 steps with lemmas that tie the harness to the unit: the firings not yet decided against the pending bit, the harness's calibration crossing against the record, the look-ahead compare and the mark registers, the orbit countdown and firing-orbit flag, the command register against the start and stop pulses, and the timing unit before its first strobe. ``cal_counters`` is proved by PDR. The cover run reached a firing, a calibration L1A, a missed pulse, a skipped firing and the end of a sequence in 7 to 9 steps. On copies of the RTL, ``cal_record`` fails for a firing that ignores a pending record, and ``cal_pulse`` fails for a firing in the decision that takes a stop and for an orbit countdown that ends one orbit early.
+
+``ldq`` and ``ldq_cover`` were added later and run on their own with ``make formal ONLY=ldq,ldq_cover``, two at a time, on the 8-core machine at a load average of 10 to 16. The proof took 4 to 7 s and the cover run 13 to 22 s, which reached its cases in 5 to 18 steps. A bounded check of the same harness over 20 steps from reset, lemmas included, took 97 to 107 s and passed. On copies of the RTL, a bounded check of 12 to 20 steps with the lemmas left out (parameter ``LEMMAS`` 0) fails on a property for each of these faults: a header of exactly the room left dropped, a selected fragment without room kept, the prescale count reloaded one too high, the halves of a pair swapped in the waiting entry, the reservation of a cut copy counted down on odd beats, a read of a pair not yet written, ``ldq_axis_tlast`` on word 7 of every pair, a pair released while its last word waits, the port register loaded under backpressure, and a dropped pulse for an unselected header. No fault of the RTL was found.
