@@ -414,3 +414,37 @@ The plan of the transverse-energy sums was reviewed against the requirements and
      - low
      - Readout expectations come from the model's record of the crossing that the L1A reads. ``INJECT.WORD`` selects the codeword of the candidate part.
      - ``readout_met_sums`` (latency 100), ``readout_met_inject`` (single and double errors in codeword 2), ``l1b_smoke``
+
+Local-DAQ port
+--------------
+
+The plan of the local-DAQ port was reviewed against the requirements, the plan and the released specification before its RTL was written. The first plan had a blocking mode, in which the new unit could hold the main port between fragments so that the local copy was lossless. Four of the five cases below were in that mode, and the fourth showed that a lossless port at a quarter of the main width cannot meet the recovery target, so the mode was removed. The main port is the lossless path in every run, and the local port is a copy that never slows it. The reviewer found the largest fragment (630 beats), the buffer of 1,024 beats in two macros, the load of the local port at the target traffic (0.48, or 0.64 under 25% backpressure) and the read slots sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the local port stopped and 124 beats free, a 200-beat fragment has passed the output handler's hold check when software selects blocking mode. The hold rises too late for it, and admission finds no room, so either the no-drop rule breaks or the writer overruns unread beats.
+     - high
+     - Blocking mode removed. A selected fragment that does not fit is dropped whole and counted, and the settings in force at a header decide for the whole fragment.
+     - ``readout_ldq_cfg_write`` (``LDQ_CFG`` written in each cycle around a header with the buffer nearly full, against the model), ``ldq_unit``, the proof ``ldq``
+   * - In blocking mode with 631 beats free, an empty fragment waiting in the main port's registers is admitted after the handler has taken a 630-beat fragment, which then no longer fits. The margin was counted from the port, not from the descriptor.
+     - medium
+     - Removed with blocking mode. Admission compares each header's length with the room left when the header is decided, whatever is in flight.
+     - ``readout_ldq_room`` (a fragment of exactly the room left is admitted, one beat more is dropped), ``readout_ldq_fill``, the proof ``ldq`` and its cover of an exact fit
+   * - In blocking mode with suppression off and 25% local backpressure, a 622-beat fragment takes 3,317 local cycles. The empty events behind a few of them fill the L1A FIFO, and a long run reaches lost fragments and FULL.
+     - medium
+     - Removed with blocking mode. The local port never holds the main one, so the throttle sees only the main port's backpressure.
+     - ``readout_throughput_ldq_stopped``, ``readout_throughput_ldq_target`` and ``readout_throughput_ldq_off`` (main stream, throttle and occupancy equal to the same traffic without the local port), and their long versions
+   * - In blocking mode with 1,014 beats buffered, a resync with an L1A starts nothing on the main port until 632 beats are free, and each flushed fragment sets the hold again, so event 0 leaves after about 380 crossings.
+     - medium
+     - Removed with blocking mode. The recovery target is met on the main port, and the local port's lag after a resync is bounded by its buffer (1,024 beats, 512 crossings) and specified.
+     - ``readout_ldq_resync_target`` (the resync case with every kind selected, the local port running and stopped, main figure unchanged), ``readout_ldq_resync_copy``
+   * - A word waits on the local port with ``ldq_axis_tready`` low when the mode is set to off. Lowering the valid breaks AXI4-Stream and cuts a fragment, and keeping it contradicts "off never asserts valid".
+     - low
+     - Clearing the enable stops new copies from the next header, completes the copy in progress and lets the buffer drain with the valid held. Only after reset with the enable clear is the valid never asserted.
+     - ``readout_ldq_enable`` (enable cleared under local backpressure with fragments queued, then set again), ``readout_ldq_disabled``, the proof ``ldq`` (stable data under backpressure)
