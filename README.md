@@ -1,6 +1,6 @@
 # Giau-TRC
 
-Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crystal calorimeter towers. It takes 32 trigger links and 32 readout links, sends fixed-latency trigger primitives with quadrant sums, a total energy and its window bits on two trigger lanes, and up to eight electron and photon candidates with the two transverse-energy components of the tile on a third, and builds one selectively zero-suppressed fragment per Level-1 accept on a 128-bit AXI4-Stream, with an amplitude-weighted time per readout channel that can flag or drop out-of-time channels. A calibration sequencer fires test pulses into the front ends in the orbit gaps and marks the events that read them out. The design is synthesizable SystemVerilog for one 384 MHz clock in ASAP7.
+Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crystal calorimeter towers. It takes 32 trigger links and 32 readout links, sends fixed-latency trigger primitives with quadrant sums, a total energy and its window bits on two trigger lanes, and up to eight electron and photon candidates with the two transverse-energy components of the tile on a third, and builds one selectively zero-suppressed fragment per Level-1 accept on a 128-bit AXI4-Stream, with an amplitude-weighted time per readout channel that can flag or drop out-of-time channels. A calibration sequencer fires test pulses into the front ends in the orbit gaps and marks the events that read them out. A second, 32-bit AXI4-Stream port sends a copy of selected fragments to a local DAQ without ever slowing the main port. The design is synthesizable SystemVerilog for one 384 MHz clock in ASAP7.
 
 ```
  trigger links x32                                              trigger lanes x3
@@ -13,9 +13,10 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
  ---> gt_tcd (timing, throttle)     gt_l1b (latency buffer, L1A FIFO, runs, slots)
                                       |  slot broadcast          | descriptors
  readout links x32                    v                          v
- ---> gt_rin x32 (match, suppress, derandomize) ---> gt_evb (builders, filter, output) ---> AXI4-Stream
-                                                                        ^
- APB4 <---> gt_csr (shadow registers, scrub, counters, spy buffer) -----+
+ ---> gt_rin x32 (match, suppress, derandomize) ---> gt_evb (builders, filter, output) -+-> AXI4-Stream
+                                                                        ^               |
+ APB4 <---> gt_csr (shadow registers, scrub, counters, spy buffer) -----+               v
+                                                                                     gt_ldq (select, buffer) ---> local DAQ, 32 bits
 
  timing ---> gt_cal (calibration sequencer) ---> test pulse port, calibration marks to gt_l1b
 ```
@@ -38,6 +39,7 @@ Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives 
 - Four row builders that publish only after the readout energy filter has decided, and an output handler with CRC-32 trailers, backpressure and truncation at resync.
 - A calibration sequencer of eight steps (amplitude, tower mask, 1 to 255 pulses each), once or in a loop, that starts from the central system's ECR or resync, fires a test pulse at a programmable bunch every PERIOD orbits, keeps one calibration crossing pending DELAY crossings later, and marks the L1A in it as a calibration event, read out with its own suppression mode, never rejected by the filter and counted as read out, refused or missed.
 - Transverse-energy sums: per-tower signed coefficients, a tile threshold, exact sums of 16 shared multipliers over the crossing, rounding to nearest, a shift and a clamp to 24 bits with saturation, error and enable bits, on lane 2 at the primitives' latency and in every normal fragment.
+- A local-DAQ port: a 32-bit AXI4-Stream copy of the fragments that leave the main port, selected by kind with a prescale of physics fragments, admitted whole into a buffer of 1,024 beats or dropped whole and counted, sent one word a cycle, and never holding the main port, the throttle or the recovery.
 - A throttle with warning and busy levels that have hysteresis, and FULL and OUT_OF_SYNC states that hold until resync.
 - APB4 registers with one wait state, staging, active and last-applied copies, a hold that keeps every staged word until it is cleared, parity scrub with the last applied copy in use while a word is bad, error counters and a spy buffer.
 
