@@ -1,18 +1,27 @@
 [tasks]
-prove
+pop
+bound
+length
 cover
 
 [options]
-prove: mode prove
+pop: mode prove
+bound: mode prove
+length: mode prove
 cover: mode cover
 cover: depth 32
 
 [engines]
-prove: abc pdr
+pop: abc pdr
+bound: abc pdr
+length: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv
+pop: read_slang -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=0
+bound: read_slang -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=1
+length: read_slang -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=2
+cover: read_slang -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=3
 prep -top gt_evb_out_fv
 
 [files]

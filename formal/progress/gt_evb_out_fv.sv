@@ -4,7 +4,9 @@ module gt_evb_out_fv
     // consecutive ready cycles within which a waiting descriptor is popped
     parameter int unsigned POP_BOUND = 24,
     // largest block in beats, kept small so that a fragment ends within the bound
-    parameter int unsigned BLOCK_MAX = 3
+    parameter int unsigned BLOCK_MAX = 3,
+    // 0 pop with its own header, 1 pop bound, 2 pop within the fragment length, 3 cover
+    parameter int unsigned CHECK = 0
 ) (
     input logic                                         clk,
     input logic                                         resync,
@@ -21,6 +23,9 @@ module gt_evb_out_fv
 );
 
   localparam int unsigned WaitW = 8;
+  localparam bit CheckPop = CHECK == 0 || CHECK == 3;
+  localparam bit CheckBound = CHECK == 1 || CHECK == 3;
+  localparam bit CheckLength = CHECK == 2 || CHECK == 3;
 
   // reset in the first cycle only
   logic started_q = 1'b0;
@@ -145,17 +150,27 @@ module gt_evb_out_fv
     end
   end
 
+  // The groups are proved in tasks of their own, because the bound in the
+  // fragment length alone takes most of the run. The cover task keeps all.
   always @(posedge clk) begin
     if (rst_n) begin
       // a descriptor leaves with the first cycle of its own header beat
-      assert (desc_pop == frag_start);
-      assert (!desc_pop || (desc_valid && tdata[EVENT_W-1:0] == desc.event_number
-                            && tdata[31:24] == FRAG_HEADER_MARKER));
+      if (CheckPop) begin
+        assert (desc_pop == frag_start);
+        assert (!desc_pop || (desc_valid && tdata[EVENT_W-1:0] == desc.event_number
+                              && tdata[31:24] == FRAG_HEADER_MARKER));
+      end
       // and within the bound once everything downstream is ready
-      assert (wait_q < WaitW'(POP_BOUND));
-      assert (32'(wait_q) < 32'(frag_len_q) + 2);
-      cover (wait_q == WaitW'(POP_BOUND - 1));
-      cover (desc_pop && desc.event_type == EVENT_NORMAL && !decision.reject);
+      if (CheckBound) begin
+        assert (wait_q < WaitW'(POP_BOUND));
+      end
+      if (CheckLength) begin
+        assert (32'(wait_q) < 32'(frag_len_q) + 2);
+      end
+      if (CHECK == 3) begin
+        cover (wait_q == WaitW'(POP_BOUND - 1));
+        cover (desc_pop && desc.event_type == EVENT_NORMAL && !decision.reject);
+      end
     end
   end
 
