@@ -4,12 +4,12 @@
 
 PROOFS = [
     # progress within a bound, with slot release
-    dict(name="evb_out_length", sby="progress/evb_out.sby", task="length"),
     dict(name="evb_slots_cover", sby="progress/evb_slots.sby", task="cover"),
     dict(name="evb_slots", sby="progress/evb_slots.sby", task="prove"),
     dict(name="evb_out_cover", sby="progress/evb_out.sby", task="cover"),
     dict(name="evb_out_bound", sby="progress/evb_out.sby", task="bound"),
     dict(name="evb_out_pop", sby="progress/evb_out.sby", task="pop"),
+    dict(name="evb_out_length", sby="progress/evb_out.sby", task="length"),
     # seeds and candidate compaction of the cluster finder
     dict(name="clu_cand", sby="clu/clu_cand.sby", task="prove"),
     dict(name="clu_cand_cover", sby="clu/clu_cand.sby", task="cover"),

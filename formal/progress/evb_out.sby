@@ -8,13 +8,14 @@ cover
 pop: mode prove
 bound: mode prove
 length: mode prove
+length: depth 2
 cover: mode cover
 cover: depth 32
 
 [engines]
 pop: abc pdr
 bound: abc pdr
-length: abc pdr
+length: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

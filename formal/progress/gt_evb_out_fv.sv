@@ -1,5 +1,6 @@
 module gt_evb_out_fv
   import gt_pkg::*;
+  import gt_evb_out_pkg::*;
 #(
     // consecutive ready cycles within which a waiting descriptor is popped
     parameter int unsigned POP_BOUND = 24,
@@ -23,6 +24,7 @@ module gt_evb_out_fv
 );
 
   localparam int unsigned WaitW = 8;
+  localparam int unsigned LengthLsb = 96;
   localparam bit CheckPop = CHECK == 0 || CHECK == 3;
   localparam bit CheckBound = CHECK == 1 || CHECK == 3;
   localparam bit CheckLength = CHECK == 2 || CHECK == 3;
@@ -141,7 +143,7 @@ module gt_evb_out_fv
       frag_len_q <= FRAG_LEN_W'(2);
     end else begin
       if (frag_start) begin
-        frag_len_q <= tdata[96+:FRAG_LEN_W];
+        frag_len_q <= tdata[LengthLsb+:FRAG_LEN_W];
       end
       held_q <= tvalid && !tready;
       if (tvalid && !held_q) begin
@@ -150,8 +152,156 @@ module gt_evb_out_fv
     end
   end
 
-  // The groups are proved in tasks of their own, because the bound in the
-  // fragment length alone takes most of the run. The cover task keeps all.
+  // Lemmas of the length bound. In every ready cycle the handler loads one
+  // beat of the fragment in transmission or comes one cycle nearer to
+  // loading the waiting header, so the wait plus the ready cycles still
+  // needed stays within the length of that fragment.
+  if (CHECK == 2) begin : g_length_lemmas
+    gt_evb_out_seq_e state;
+    logic [SECTION_INDEX_W-1:0] section;
+    logic short_frag;
+    logic skid;
+    logic skid_header;
+    logic skid_decision;
+    logic present;
+    logic fresh;
+    gt_evb_out_beat_e present_kind;
+    logic frag_open;
+    logic truncate;
+    logic header_sent;
+    logic decision_sent;
+    logic body;
+    logic in_transmission;
+    logic lengths_legal;
+    logic [31:0] blocks_total;
+    logic [31:0] blocks_after;
+    logic [31:0] frag_beats;
+    logic [31:0] seq_left;
+    logic [31:0] decide_cost;
+    logic [31:0] cost;
+
+    always_comb begin
+      state           = u_out.state_q;
+      section         = u_out.section_beat_q;
+      short_frag      = u_out.short_q;
+      skid            = u_out.u_stream.skid_valid_q;
+      skid_header     = skid && u_out.u_stream.skid_q.kind == BEAT_HEADER;
+      skid_decision   = skid && u_out.u_stream.skid_q.decision_pop;
+      present         = u_out.u_stream.present_valid_q;
+      fresh           = u_out.u_stream.present_fresh_q;
+      present_kind    = u_out.u_stream.present_q.kind;
+      frag_open       = u_out.u_stream.frag_open_q;
+      truncate        = u_out.u_stream.truncate_q;
+      header_sent     = u_out.u_stream.desc_pop_q;
+      decision_sent   = u_out.u_stream.decision_pop_q;
+      body            = state inside {SEQ_TRIGGER, SEQ_FLAG, SEQ_CAND, SEQ_BLOCK, SEQ_TRAILER};
+      in_transmission = body && !skid_header && !header_sent;
+
+      // length of the sequencer's fragment
+      blocks_total    = '0;
+      blocks_after    = '0;
+      lengths_legal   = 1'b1;
+      for (int builder = 0; builder < NUM_BUILDERS; builder++) begin
+        blocks_total = blocks_total + 32'(u_out.block_len_q[builder]);
+        if (builder > int'(u_out.builder_q)) begin
+          blocks_after = blocks_after + 32'(u_out.block_len_q[builder]);
+        end
+        if (u_out.block_len_q[builder] == '0 || u_out.block_len_q[builder] > 8'(BLOCK_MAX)) begin
+          lengths_legal = 1'b0;
+        end
+      end
+      frag_beats = short_frag ? 32'(SHORT_FRAG_BEATS) : 32'(FIXED_BEATS) + blocks_total;
+
+      // beats the sequencer still pushes
+      case (state)
+        SEQ_TRIGGER: seq_left = frag_beats - 1 - 32'(section);
+        SEQ_FLAG:    seq_left = frag_beats - 1 - TRIGGER_BEATS - 32'(section);
+        SEQ_CAND:    seq_left = frag_beats - 1 - TRIGGER_BEATS - FLAG_BEATS - 32'(section);
+        SEQ_BLOCK:   seq_left = 32'(u_out.remaining_q) + blocks_after + 1;
+        SEQ_TRAILER: seq_left = 1;
+        default:     seq_left = '0;
+      endcase
+
+      // ready cycles before a decision's header is loaded
+      if (skid_decision) begin
+        decide_cost = 2;
+      end else if (decision_sent || skid || truncate) begin
+        decide_cost = 1;
+      end else begin
+        decide_cost = '0;
+      end
+
+      // ready cycles before the waiting header is loaded
+      case (state)
+        SEQ_IDLE: begin
+          cost = (desc.event_type == EVENT_NORMAL) ? decide_cost : 32'(skid || truncate);
+        end
+        SEQ_DECIDE: cost = decide_cost;
+        SEQ_HEADER: cost = 32'(skid) + 32'(truncate);
+        default:    cost = skid_header ? '0 : 32'(skid) + seq_left + 1;
+      endcase
+    end
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // presented beat and fragments on the stream
+        assert (!fresh || present);
+        assert (held_q == (present && !fresh));
+        assert (header_sent == (fresh && present_kind == BEAT_HEADER));
+        assert (!fresh || open_q == (present_kind != BEAT_HEADER));
+        assert (fresh || open_q == frag_open);
+        assert (!present || frag_open == (present_kind != BEAT_TRAILER));
+        assert (!present || present_kind inside {BEAT_HEADER, BEAT_BODY, BEAT_TRAILER});
+        assert (frag_len_q >= FRAG_LEN_W'(SHORT_FRAG_BEATS));
+
+        // skid entry
+        assert (!skid || frag_open == !skid_header);
+        assert (!skid || u_out.u_stream.skid_q.kind inside {BEAT_HEADER, BEAT_BODY, BEAT_TRAILER});
+        assert (!body || frag_open == !skid_header);
+        assert (!body || !skid || skid_header
+                || (u_out.u_stream.skid_q.kind == BEAT_BODY && !skid_decision));
+        assert (body || frag_open == (skid || truncate));
+        assert (body || !skid || u_out.u_stream.skid_q.kind == BEAT_TRAILER);
+
+        // pops not yet seen by the sequencer
+        assert (u_out.header_wait_q == (skid_header || header_sent));
+        assert (u_out.decision_wait_q == (skid_decision || decision_sent));
+        assert (!decision_sent || !skid_decision);
+        assert (!truncate || (!skid && !decision_sent && !header_sent
+                              && state inside {SEQ_IDLE, SEQ_DECIDE, SEQ_HEADER}));
+
+        // fragment in the sequencer
+        assert (!(state inside {SEQ_TRIGGER, SEQ_FLAG, SEQ_CAND, SEQ_BLOCK}) || !short_frag);
+        assert (state != SEQ_FLAG || section < SECTION_INDEX_W'(FLAG_BEATS));
+        assert (state != SEQ_CAND || section < SECTION_INDEX_W'(CAND_BEATS));
+        assert (state != SEQ_BLOCK || (u_out.remaining_q != '0
+                                       && u_out.remaining_q <= u_out.block_len_q[u_out.builder_q]));
+        assert (short_frag || !(body || state == SEQ_HEADER) || lengths_legal);
+        assert (state != SEQ_DECIDE || (desc_held_q && desc_type_q == EVENT_NORMAL));
+
+        // header length on its way to the stream
+        assert (state != SEQ_HEADER
+                || u_out.header_q[LengthLsb+:FRAG_LEN_W] == FRAG_LEN_W'(frag_beats));
+        assert (!skid_header || ((state == SEQ_TRIGGER && section == '0 && !short_frag)
+                                 || (state == SEQ_TRAILER && short_frag)));
+        assert (!skid_header
+                || u_out.u_stream.skid_q.data[LengthLsb+:FRAG_LEN_W] == FRAG_LEN_W'(frag_beats));
+        assert (!header_sent || (!skid && ((state == SEQ_TRIGGER && section == '0 && !short_frag)
+                                           || (state == SEQ_TRAILER && short_frag))));
+        assert (!header_sent
+                || u_out.u_stream.present_q.data[LengthLsb+:FRAG_LEN_W] == FRAG_LEN_W'(frag_beats));
+
+        // fragment in transmission
+        assert (!in_transmission || 32'(frag_len_q) == frag_beats);
+        assert (!in_transmission || !skid || state != SEQ_TRIGGER || section != '0);
+        assert (!in_transmission || !skid || state != SEQ_TRAILER || !short_frag);
+
+        // wait and the ready cycles still needed
+        assert (!desc_valid || desc_pop || 32'(wait_q) + cost <= 32'(frag_len_q));
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // a descriptor leaves with the first cycle of its own header beat
