@@ -367,7 +367,7 @@ The landed calibration sequencer was read again with its layouts and its closure
    * - The registered descriptor dropped its valid for the cycle after every pop, and the output handler waited for the next one, so flushed fragments left every four cycles and empty ones every five instead of every two, and the first fragment after a resync from FULL came at 47.1 crossings.
      - medium
      - gt_l1b forms the head after the pop from the run queue's next run and an L1A FIFO entry read ahead, so its output register shows the next descriptor in the cycle after a pop, and the output handler sends a header in the cycle it takes a descriptor.
-     - ``readout_back_to_back_flushed``, ``readout_back_to_back_empty``, ``readout_resync``, the proofs ``l1b_order``, ``l1b_classes`` and ``evb_out``, ``make model``
+     - ``readout_back_to_back_flushed``, ``readout_back_to_back_empty``, ``readout_resync``, the proofs ``l1b_order``, ``l1b_classes``, ``evb_out_pop`` and ``evb_out_length``, ``make model``
    * - With a histogram window that ends at the last bunch of the orbit, auto-align staged its delays 14 cycles after the capture that ends the run, after the apply of the next BC0, so they acted an orbit late. With the window ending at the bunch before it, ``APPLIED`` was set on time while the delays still acted an orbit late.
      - medium
      - The window index takes one stage, so the delays are staged eight cycles after the ending capture. Delays staged after the apply of the BC0 that follows the run are loaded into the active copies with the staging write, and ``APPLIED`` is set with ``DONE``.

@@ -64,11 +64,21 @@ Proofs
      - ``gt_evb_slots`` and ``gt_evb_filter``, 32 links and 4 builders
      - unbounded
      - Slots open in ring order. A link closes a held slot once, with at least 15 cycles between its closes with data (a packet is 78 words). A close may come in a resync cycle, because the readout inputs send the close valid from a register, and it is dropped there. Builders pass a decided slot once each, in ring order.
-   * - ``evb_out``
-     - A descriptor leaves in the first cycle of its own header beat, with its event number. While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus two cycles, which is at most 24 cycles.
+   * - ``evb_out_pop``
+     - A descriptor leaves in the first cycle of its own header beat, with its event number.
      - ``gt_evb_out`` with blocks of 1 to 3 beats
      - unbounded
      - The descriptor type and number, the decision's reject bit and the block lengths stay until taken.
+   * - ``evb_out_bound``
+     - While the output, the decisions and the blocks are ready, a waiting descriptor is popped within 24 cycles.
+     - as ``evb_out_pop``
+     - unbounded
+     - as ``evb_out_pop``
+   * - ``evb_out_length``
+     - While the output, the decisions and the blocks are ready, a waiting descriptor is popped within the length of the fragment in transmission plus two cycles.
+     - as ``evb_out_pop``
+     - unbounded, k-induction over 2 steps with lemmas
+     - as ``evb_out_pop``
    * - ``throttle_hold``
      - FULL and OUT_OF_SYNC hold until a resync strobe, except a FULL that a run queue at its limit alone gave, which goes when the queue drains. The state is never below FULL while an L1A lost since the last resync is pending, and is OUT_OF_SYNC after every cause.
      - ``gt_tcd``
@@ -120,6 +130,21 @@ Cluster finder candidates
 
 The positions are referenced as one-hot ranks taken from at-least counts along the towers, not as binary prefix sums. The same proof with binary prefix sums also closed, but took about two minutes. No energy is narrowed.
 
+Output handler
+--------------
+
+The three properties of ``gt_evb_out`` share one harness and are proved in tasks of their own. ``evb_out_pop`` and ``evb_out_bound`` use PDR. ``evb_out_length`` is proved by k-induction over 2 steps, with lemmas that give the handler a ranking. In every ready cycle the handler either loads the next beat of the fragment in transmission into its presented register or comes one cycle nearer to loading the header of the waiting descriptor. The main lemma states that the wait plus the ready cycles still needed before that header is loaded never exceeds the length given in the last header. While the sequencer is inside the fragment in transmission, those cycles are the beats it still has to push, the beat in the skid entry and one more. Before a header they are at most two, set by the skid entry, a pending truncation and a decision pop not yet seen by the sequencer.
+
+The other lemmas are proved with it:
+
+* The harness's held and open flags agree with the presented register, its fresh bit and the stream's fragment flag. The presented and skid beats are of a legal kind, and the length that the harness holds is at least 2.
+* A body or trailer beat in the skid entry belongs to an open fragment, and a header in it to a closed one. The sequencer's body states hold the fragment open unless their header is still in the skid entry.
+* The header and decision pops not yet seen by the sequencer are exactly a header or decision beat in the skid entry or presented in this cycle. A pending truncation comes only with an empty skid entry, no pop pending and the sequencer idle, deciding or holding its header.
+* The sequencer's fragment is normal in the trigger, flag, candidate and block states, its section index is in range, its remaining count is between 1 and its block length, and the block lengths of a normal fragment are between 1 and 3. While the sequencer decides, the shown descriptor is held and normal.
+* On its way to the stream, in the header register, the skid entry or the presented register, the header carries the length of the sequencer's fragment, which is 2 or the fixed beats plus the block lengths. A header waits in the skid entry, or is in its first cycle on the port, only while the sequencer is at the first trigger beat of a normal fragment or at the trailer of a two-beat one. Once that header has been presented, it is the length that the harness holds.
+
+With the split alone and all three by PDR, ``evb_out_length`` took 105 to 110 s, most of the former run. The lemmas replace it with a proof of about 2 s. On copies of the RTL that add a bubble before every data block, or send every header from the header register, PDR finds counterexamples to the length bound in steps 20 and 21, and the induction of ``evb_out_length`` fails.
+
 What the proofs leave out
 -------------------------
 
@@ -128,7 +153,7 @@ What the proofs leave out
 * The slot proofs are joined by their assumptions: ``l1b_slots`` gives the ring order that ``rin_slots`` assumes, and ``evb_slots`` gives the release after every close that both assume. The block builders and the derandomizer reads are not part of them.
 * ``evb_fifo`` does not include the builder, so the rewrite of a shared row is assumed rather than proved, and the data check covers the tracked beat of each trace.
 * ``rin_slots`` leaves the outcome of the timing window free, so it proves where decisions land and when slots close, not which channels are late or dropped. The readout tests check those against the model.
-* ``evb_out`` limits blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
+* The output handler proofs (``evb_out_pop``, ``evb_out_bound`` and ``evb_out_length``) limit blocks to 3 beats and does not check the data of a fragment, its CRC or the truncation at resync.
 * The throttle proofs do not cover the WARNING and BUSY levels, and take the lost report as an input.
 * ``l1b_flags`` and the proof of mutant m31 reset the units only in the first cycle and take the occupancy and loss inputs of the throttle as free inputs rather than from the latency buffer and the builders, which admits more traces than the block has.
 * ``clu_cand`` checks that a listed candidate carries the word that stage 5 formed for its tower and the fine-grain bit held for the last stage, not how the energy, core, isolation and error bits are formed, nor that the fine-grain bits belong to the same crossing. The trigger tests and the checker cover those.
@@ -143,7 +168,44 @@ All proofs pass and every cover run reaches its cases. On the tree with the cali
 
 ``clu_cand`` and its cover run were added later and run on their own with ``make formal ONLY=clu_cand,clu_cand_cover``, two at a time. The proof took 66 s and the cover run 34 s, which reached its four cases (eight candidates, a seed with an equal neighbour after it, tower 31 listed last, and consecutive crossings under a threshold loaded at BC0) in 9 steps. On copies of the RTL, a bounded check of 10 steps fails for a local maximum that lets the later of two equal neighbours win, for a position one too high for tower 31, and for a fine-grain bit that is not cleared in unused positions.
 
-With the descriptor register that shows the next fragment in the cycle after a pop and the output handler that sends a header in the cycle it takes its descriptor, the proofs of the readout path were run again with ``make formal ONLY=...``, two at a time, on an 8-core machine at a load average of 15 to 28. ``l1b_order`` at an L1A FIFO of 2 entries and a run queue of 2 runs took 75 to 82 s, and its cover run 43 to 53 s with every case reached in 4 to 10 steps. ``l1b_classes`` took 116 s with the added lemma that a shown own descriptor has its record committed, ``evb_slots`` 97 s and its cover run 295 s, ``l1b_slots`` and its cover run 10 s each, ``l1b_flags`` 40 s and its cover run 213 s. ``evb_out`` took 406 s with the earlier bound of the fragment length plus three cycles and 616 s with the bound of plus two cycles, and its cover run (115 s) reaches the wait of 23 cycles. That proof took about 2 minutes on a less loaded machine, so it is the one nearest the 600 s limit of ``formal/run.py``.
+With the descriptor register that shows the next fragment in the cycle after a pop and the output handler that sends a header in the cycle it takes its descriptor, the proofs of the readout path were run again with ``make formal ONLY=...``, two at a time, on an 8-core machine at a load average of 15 to 28. ``l1b_order`` at an L1A FIFO of 2 entries and a run queue of 2 runs took 75 to 82 s, and its cover run 43 to 53 s with every case reached in 4 to 10 steps. ``l1b_classes`` took 116 s with the added lemma that a shown own descriptor has its record committed, ``evb_slots`` 97 s and its cover run 295 s, ``l1b_slots`` and its cover run 10 s each, ``l1b_flags`` 40 s and its cover run 213 s. ``evb_out`` took 406 s with the earlier bound of the fragment length plus three cycles and 616 s with the bound of plus two cycles, and its cover run (115 s) reaches the wait of 23 cycles. That proof took about 2 minutes on a less loaded machine, so it was the one nearest the 600 s limit of ``formal/run.py``.
+
+That proof has since been split into ``evb_out_pop``, ``evb_out_bound`` and ``evb_out_length``, and the last is proved by induction with lemmas (see `Output handler`_). The times below were measured on the 8-core machine, shared with other jobs, with ``formal/run.py`` and two proofs at a time. The load is the one-minute load average that ``uptime`` gave just before each run. The first run started on an idle machine, and other jobs had raised the load to 4.19 by its end. No run after the change found the machine idle. At a load average of 14 to 16, a direct run of ABC's PDR on the model of ``evb_out_length`` as a PDR task had not ended after 250 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 10 32
+
+   * - Tree
+     - Command
+     - Load
+     - Time
+   * - one task, PDR (before)
+     - ``python3 formal/run.py --only evb_out``
+     - 0.00
+     - 134.0 s
+   * - one task, PDR (before)
+     - ``python3 formal/run.py --only evb_out``
+     - 10.25
+     - 156.7 s
+   * - three tasks, PDR each
+     - ``python3 formal/run.py --only evb_out_pop,evb_out_bound,evb_out_length``
+     - 11.46
+     - length 110.3 s, bound 8.8 s, pop 9.2 s
+   * - three tasks, PDR each
+     - as above
+     - 19.68
+     - length 104.6 s, bound 15.5 s, pop 9.4 s
+   * - length bound by induction (now)
+     - ``python3 formal/run.py --only evb_out_pop,evb_out_bound,evb_out_length,evb_out_cover``
+     - 14.54
+     - length 2.5 s, bound 11.2 s, pop 8.0 s, cover 26.5 s
+   * - length bound by induction (now)
+     - as above
+     - 21.74
+     - length 2.0 s, bound 17.3 s, pop 6.3 s, cover 21.6 s
+
+The cover run still reaches a popped normal, accepted descriptor in step 3 and the wait of 23 cycles in step 27.
 
 For the order proof at small depths, an L1A FIFO of 4 entries and a run queue of 2 runs was tried first. With Yices the bounded check reached step 12 in 3 minutes, and the bit-level bounded check of ABC also reached step 12, while the cover run needs step 14 for the descriptor of a tracked lost L1A. With Bitwuzla and a FIFO of 2 entries, 14 steps took 75 to 95 s and 18 steps had reached step 14 after 3 min 14 s. On a copy of the RTL whose descriptor register takes the entry after a popped one before the RAM has read it, ``l1b_order`` fails in step 8.
 

@@ -81,7 +81,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
 | mutants | every row killed or proved equivalent, at most two waived | 71 live rows of 78, the 14 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 61 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation; rerun on this tree in 47 s, 83 s, 39 s and 52 s on a machine at a load average of 15 to 28, the second after a first run past 300 s at that load | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 15 of 15 proofs pass (14 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 11 cover runs reach their cases; the descriptor read-ahead is in `l1b_order`, `l1b_classes` and `l1b_flags`, and the output handler's header in the cycle it takes a descriptor in `evb_out` (293.1 s, the longest) | `make formal` |
+| formal proofs | every proof passes, a bounded one states its depth | 15 of 15 proofs pass (14 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 11 cover runs reach their cases; the descriptor read-ahead is in `l1b_order`, `l1b_classes` and `l1b_flags`, and the output handler's header in the cycle it takes a descriptor in `evb_out` (293.1 s, the longest); that proof is now three tasks, `evb_out_pop`, `evb_out_bound` and `evb_out_length`, which took 2 to 17 s each at a load average of 14 to 22 (doc/formal.rst) | `make formal` |
 | cells and area, full size | (reported) | 1,176,229 cells (249,166 registers), 299,491 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits), the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth`, and for `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=met` |
 | setup slack, slow corner, 384 MHz | no negative slack | +367.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +797.9 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
@@ -106,6 +106,6 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - Auto-align delays staged after the apply of the BC0 that follows the run, which happens only for a histogram window that ends within a crossing of BC0, are loaded straight into the active copies, up to nine cycles after that apply. With such a window ending at bunch 0 and `CAPTURE_PHASE` 1 the specification asks for `BX_OFFSET` of at least 1, because the capture that ends the run is itself the BC0-tagged crossing. No test runs that setting.
-- Under a machine load of about 15 the proof `evb_out` once took 616 s, past the 600 s that `formal/run.py` allows a proof (293.1 s in the full CI run of this tree), and the deep event-protocol model once went past its 300 s limit (83 s to 208 s when run alone).
+- Under a machine load of about 15 the deep event-protocol model once went past its 300 s limit (83 s to 208 s when run alone).
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
