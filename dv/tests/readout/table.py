@@ -121,3 +121,9 @@ TESTS += [
     top("readout_back_to_back_empty", "test_back_to_back", public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="empty_run")),
 ]
+
+# local-DAQ port: the model against hand-worked cases
+TESTS += [
+    dict(name="readout_ldq_model", toplevel="gt_model_tb", filelists=["dv/tb/gt_model_tb.f"],
+         module="test_ldq_model", env=ENV, timeout=300),
+]
