@@ -71,6 +71,11 @@ module gt_top
     output logic                                m_axis_tlast,
     output logic                                m_axis_tvalid,
     input  logic                                m_axis_tready,
+    // local-DAQ output
+    output logic [              LDQ_WORD_W-1:0] ldq_axis_tdata,
+    output logic                                ldq_axis_tlast,
+    output logic                                ldq_axis_tvalid,
+    input  logic                                ldq_axis_tready,
     // throttle
     output logic [                         2:0] throttle_o,
     // registers
@@ -204,6 +209,12 @@ module gt_top
   logic                                                          evb_csr_reject;
 
   logic                                                          halo_out_unused;
+
+  gt_ldq_cfg_t                                                   csr_ldq_cfg;
+  logic                                                          csr_ldq_cfg_write;
+  logic             [    LDQ_FILL_W-1:0]                         ldq_csr_fill;
+  logic                                                          ldq_csr_copied;
+  logic                                                          ldq_csr_dropped;
 
   // reset synchronizer, released on the second rising edge after rst_n rises
   gt_rst_sync u_rst_sync (
@@ -647,7 +658,31 @@ module gt_top
       .axis_csr_tdata      (m_axis_tdata),
       .axis_csr_tlast      (m_axis_tlast),
       .axis_csr_tvalid     (m_axis_tvalid),
-      .axis_csr_tready     (m_axis_tready)
+      .axis_csr_tready     (m_axis_tready),
+      .csr_ldq_cfg         (csr_ldq_cfg),
+      .csr_ldq_cfg_write   (csr_ldq_cfg_write),
+      .ldq_csr_fill        (ldq_csr_fill),
+      .ldq_csr_copied      (ldq_csr_copied),
+      .ldq_csr_dropped     (ldq_csr_dropped)
+  );
+
+  // local-DAQ port, a copy of selected fragments from the event output
+  gt_ldq u_ldq (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .axis_ldq_tdata   (m_axis_tdata),
+      .axis_ldq_tlast   (m_axis_tlast),
+      .axis_ldq_tvalid  (m_axis_tvalid),
+      .axis_ldq_tready  (m_axis_tready),
+      .csr_ldq_cfg      (csr_ldq_cfg),
+      .csr_ldq_cfg_write(csr_ldq_cfg_write),
+      .ldq_axis_tdata   (ldq_axis_tdata),
+      .ldq_axis_tlast   (ldq_axis_tlast),
+      .ldq_axis_tvalid  (ldq_axis_tvalid),
+      .ldq_axis_tready  (ldq_axis_tready),
+      .ldq_csr_fill     (ldq_csr_fill),
+      .ldq_csr_copied   (ldq_csr_copied),
+      .ldq_csr_dropped  (ldq_csr_dropped)
   );
 
 endmodule
