@@ -4,6 +4,7 @@
 ../models/gt_timing_rx_model.sv
 ../models/gt_halo_model.sv
 gt_axis_sink.sv
+gt_ldq_sink.sv
 gt_readout_monitor.sv
 ../tb/gt_tp_monitor.sv
 gt_readout_tb.sv

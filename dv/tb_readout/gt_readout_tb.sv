@@ -84,10 +84,14 @@ module gt_readout_tb
 
   logic m_axis_tready;
 
-`include "gt_top_hookup.svh"
+  // local-DAQ sink, set by the test
+  logic [1:0] ldq_sink_mode = 2'd0;
+  logic [6:0] ldq_sink_stall_percent = '0;
+  logic [31:0] ldq_sink_seed = 32'h1;
+  logic ldq_sink_seed_load = 1'b0;
+  logic [31:0] ldq_valid_cycles;
 
-  // local-DAQ port always ready
-  assign ldq_axis_tready = 1'b1;
+`include "gt_top_hookup.svh"
 
   gt_axis_sink u_sink (
       .clk          (clk),
@@ -103,6 +107,22 @@ module gt_readout_tb
       .tlast        (m_axis_tlast),
       .tvalid       (m_axis_tvalid),
       .tready       (m_axis_tready)
+  );
+
+  gt_ldq_sink u_ldq_sink (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .flush        (log_flush),
+      .mode         (ldq_sink_mode),
+      .stall_percent(ldq_sink_stall_percent),
+      .seed         (ldq_sink_seed),
+      .seed_load    (ldq_sink_seed_load),
+      .tdata        (ldq_axis_tdata),
+      .tlast        (ldq_axis_tlast),
+      .tvalid       (ldq_axis_tvalid),
+      .tready       (ldq_axis_tready),
+      .valid_cycles (ldq_valid_cycles)
   );
 
   gt_readout_monitor u_monitor (

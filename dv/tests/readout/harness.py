@@ -3,6 +3,7 @@ import time
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from gt_model.config import trigger_writes
 from gt_model.events import ReadoutModel
@@ -14,9 +15,12 @@ from gt_model.trigger import TriggerModel
 from plan import WINDOW, Plan, rl_lines, tl_lines, trigger_config
 from halo_bench import read_log, register_writes, write_lookups
 from invariant import check_minimal_readout
+from local_daq import LocalDaqCheck, default_local
 from readout_env import ReadoutEnv
 
 NUM_LINKS = 32
+# cycles that a run may wait at its end for the local port to empty its buffer
+LOCAL_DRAIN_LIMIT = 3000
 TL_DEPTH = 4608
 RL_DEPTH = 1024
 COUNTER_MAX = 0xFFFF
@@ -49,6 +53,14 @@ class Setup:
     halo_enable: int = 0
     # transverse-energy settings as TriggerConfig fields (met_enable, met_min, ...), reset values if None
     met: dict = None
+    # LDQ_CFG fields and the local sink's (mode, stall percent); READOUT_LDQ decides when None
+    ldq: dict = None
+    ldq_sink: tuple = None
+
+    def local_port(self):
+        fields, sink = default_local()
+        return (self.ldq if self.ldq is not None else fields,
+                self.ldq_sink if self.ldq_sink is not None else sink or (0, 0))
 
 
 async def configure_readout(env, setup):
@@ -80,6 +92,9 @@ async def configure(env, setup):
         await env.write_reg("SRP_CFG", HALO_DEADLINE=setup.halo_deadline, HALO_ENABLE=setup.halo_enable)
     if setup.hyst:
         await env.write_reg("THROTTLE_HYST", **setup.hyst)
+    fields, _ = setup.local_port()
+    if fields:
+        await env.write_reg("LDQ_CFG", **fields)
 
 
 class Run:
@@ -101,6 +116,11 @@ class Run:
         self.halo_inputs = None
         self.halo_failures = []
         self.invariant = None
+        # local-DAQ checks: the admitted set exactly, tready high from this cycle on, a stopped port at the end
+        self.ldq_exact = True
+        self.ldq_ready_from = None
+        self.ldq_open_end = False
+        self.local = None
 
     async def begin(self):
         self.since = self.env.resets[-1][0]
@@ -156,6 +176,7 @@ class Run:
         env = self.env
         drain = CYCLES_PER_XING * self.plan.tail - 64 if drain is None else drain
         await env.until(self.plan.end + drain)
+        draining = await self._local_drain()
         await env.flush()
         if self.planned_resets and sorted(self.planned_resets) != sorted(env.resets)[-len(self.planned_resets):]:
             raise AssertionError(f"resets {env.resets} differ from the plan {self.planned_resets}")
@@ -175,7 +196,32 @@ class Run:
         if self.halo is not None:
             self._halo_inputs()
         self.model_time = time.time() - started
-        return self.score()
+        model = self.score()
+        await self._local_daq(draining)
+        return model
+
+    async def _local_drain(self, idle=64, limit=LOCAL_DRAIN_LIMIT):
+        """Wait for the local port to go idle unless the test stops it at the end. Returns True when it
+        still sends after `limit` cycles, because the strobes of the plan end soon after."""
+        if self.ldq_open_end:
+            return False
+        quiet = 0
+        for _ in range(limit):
+            await FallingEdge(self.env.clk)
+            quiet = 0 if str(self.env.dut.ldq_axis_tvalid.value) == "1" else quiet + 1
+            if quiet >= idle:
+                return False
+        return True
+
+    async def _local_daq(self, draining=False):
+        self.local = LocalDaqCheck(self, exact=self.ldq_exact, ready_from=self.ldq_ready_from,
+                                   open_end=self.ldq_open_end or draining, draining=draining)
+        failures = self.local.check()
+        failures += await self.local.read_registers(self.env)
+        self.log.info("local-DAQ port: %s", self.local.summary())
+        for text in failures[:20]:
+            self.log.error("  local-DAQ %s", text)
+        self.failures += [f"local-DAQ {text}" for text in failures]
 
     def _halo_inputs(self):
         """Halo lookups of every crossing from the words that the neighbour model sent."""

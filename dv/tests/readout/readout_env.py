@@ -44,6 +44,21 @@ class ReadoutEnv(TopEnv):
         await FallingEdge(self.clk)
         self.dut.sink_seed_load.value = 0
 
+    async def ldq_sink(self, mode, stall_percent=0, seed=1):
+        """Set the local-DAQ sink; returns the cycle from which it applies."""
+        await FallingEdge(self.clk)
+        self.dut.ldq_sink_mode.value = mode
+        self.dut.ldq_sink_stall_percent.value = stall_percent
+        self.dut.ldq_sink_seed.value = seed
+        self.dut.ldq_sink_seed_load.value = 1
+        cycle = int(self.dut.cycle.value)
+        await FallingEdge(self.clk)
+        self.dut.ldq_sink_seed_load.value = 0
+        return cycle
+
+    def ldq_valid_cycles(self):
+        return int(self.dut.ldq_valid_cycles.value)
+
     # stimulus files
 
     async def load_timing(self, strobes):
@@ -93,6 +108,18 @@ class ReadoutEnv(TopEnv):
         """Taken beats (cycle, data, last, first valid cycle), split at every reset."""
         segments = [[]]
         for line in Path("beats.txt").read_text().splitlines():
+            parts = line.split()
+            if parts[0] == "R":
+                segments.append([])
+            else:
+                cycle, first, last, data = int(parts[1]), int(parts[2]), parts[3] == "1", int(parts[4], 16)
+                segments[-1].append((cycle, data, last, first))
+        return segments
+
+    def ldq_words(self):
+        """Taken local-DAQ words (cycle, data, last, first valid cycle), split at every reset."""
+        segments = [[]]
+        for line in Path("ldq_words.txt").read_text().splitlines():
             parts = line.split()
             if parts[0] == "R":
                 segments.append([])

@@ -38,7 +38,10 @@ async def traffic_run(dut, setup, *, salt, crossings, mean=12, stall=25, source=
     await env.reset()
     await configure(env, setup)
     await env.sink(SINK_RANDOM if stall else SINK_READY, stall, seed * 977 + salt)
+    _, (local_mode, local_stall) = setup.local_port()
+    local_from = await env.ldq_sink(local_mode, local_stall, seed * 991 + salt)
     run = Run(env, setup, seed, crossings, tail=tail)
+    run.ldq_ready_from = local_from if local_mode == SINK_READY else None
     plan = await run.begin()
     first = setup.latency + SETTLE
     if commands is None:
