@@ -280,7 +280,9 @@ The window has ``W = min(256, N)`` positions. The window index of a capture is `
 
 During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which an occupied position follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
 
-When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the first BC0 whose apply is not earlier than the cycle before the capture that ends the run, when ``HIST_STATUS.APPLIED`` is set. The delays are staged eight cycles after that capture. When the apply comes before them, which happens only for a window that ends within a crossing of BC0, they are loaded into the active copies together with the staging write, at most nine cycles after the apply cycle, and ``APPLIED`` is set together with ``DONE``. Either way they take effect from the BC0-tagged aligned crossing of that BC0. With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is itself that crossing, so ``BX_OFFSET`` must then be at least 1.
+When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the first BC0 whose apply is not earlier than the capture that ends the run, when ``HIST_STATUS.APPLIED`` is set. An apply in the cycle of that capture counts, and one in an earlier cycle of the same crossing does not. The delays are staged eight cycles after that capture. When the apply comes before them, which happens only for a window that ends within a crossing of BC0, they are loaded into the active copies together with the staging write, at most nine cycles after the apply cycle, and ``APPLIED`` is set together with ``DONE``. Either way they take effect from the BC0-tagged aligned crossing of that BC0.
+
+With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is in the apply cycle of its own BC0. With ``BX_OFFSET`` 1 the BC0-tagged aligned crossing of that BC0 is the next capture, the first to use the new delays. With ``BX_OFFSET`` 0 it is the capture that ends the run, which keeps the old delays, and so does every aligned crossing up to the next BC0, although ``DONE`` and ``APPLIED`` are set and the active copies hold the new delays as given above. The new delays act from the BC0-tagged aligned crossing of the next BC0, whose apply loads them again from the staging copies. No aligned crossing mixes old and new delays. A write to ``LINK_DELAY0`` to ``LINK_DELAY3`` in that orbit replaces them before they act. For the delays to act from the BC0 of the run's last capture, ``BX_OFFSET`` must therefore be at least 1.
 
 The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
 
@@ -892,7 +894,7 @@ Admission and buffer
 
 The buffer holds 1,024 beats. A fragment is stored from an even beat position, so a fragment of ``L`` beats needs ``S = 2 ceil(L / 2)`` beats of it. The fill is the number of beats that admitted fragments hold or still reserve. A selected fragment with the length ``L`` of its header word 3 is admitted when the fill plus ``S`` is at most 1,024, and its ``S`` beats are then reserved. It is then written whole, and it adds one to ``LDQ_COPIED``. A selected fragment that does not fit is not written at all. It adds one to ``LDQ_DROPPED`` and raises ``IRQ_STATUS.LDQ_DROP``. The local port therefore never carries a partial fragment other than the copy of a main fragment truncated by a resync. The local DAQ finds a drop from ``LDQ_DROPPED`` and from the event numbers.
 
-Beats ``2j`` and ``2j + 1`` of a fragment (beat 0 is the header) form a pair, and the pair's two beats leave the fill when the last of its words has been taken on the local port. A fragment truncated by a resync sends fewer beats than its header gives, and the part of its reservation beyond its own ``S`` for the beats actually sent leaves the fill when its trailer has reached the buffer, within 4 cycles of the trailer's transfer on the main port. The decision for a header transferred in cycle ``T`` is made with the fill of cycle ``T + 1``, which counts every release of cycle ``T`` and earlier. A fragment whose ``S`` is exactly the room left is therefore admitted when the local port is stopped, and one beat more is dropped.
+Beats ``2j`` and ``2j + 1`` of a fragment (beat 0 is the header) form a pair, and the pair's two beats leave the fill when the last of its words has been taken on the local port. A fragment truncated by a resync sends fewer beats than its header gives, and the part of its reservation beyond its own ``S`` for the beats actually sent leaves the fill in time for every header transferred two or more cycles after the trailer (not for a header in the cycle right after it). The decision for a header transferred in cycle ``T`` is made with the fill of cycle ``T + 1``, which counts every release of cycle ``T`` and earlier. A fragment whose ``S`` is exactly the room left is therefore admitted when the local port is stopped, and one beat more is dropped.
 
 While ``ldq_axis_tready`` is high and a word of an admitted fragment that has reached the buffer is waiting, the port sends one word every cycle, across fragment boundaries too. A fragment may begin to leave before its trailer has been transferred on the main port. A beat transferred on the main port in cycle ``T`` reaches the buffer by cycle ``T + 4``. When the buffer holds nothing ahead of a pair and ``ldq_axis_tready`` is high, word 0 of the pair is presented on the local port at most 8 cycles after the transfer of its second beat, or of its first beat alone when that is the trailer.
 
