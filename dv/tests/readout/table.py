@@ -127,3 +127,11 @@ TESTS += [
     dict(name="readout_ldq_model", toplevel="gt_model_tb", filelists=["dv/tb/gt_model_tb.f"],
          module="test_ldq_model", env=ENV, timeout=300),
 ]
+
+# local-DAQ port: resyncs that cut a copy, and the resync target with the port enabled
+TESTS += [
+    top("readout_ldq_resync_copy", "test_ldq_resync", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="truncated_copy")),
+    top("readout_ldq_resync_target", "test_ldq_resync", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="recovery_unchanged")),
+]
