@@ -35,9 +35,12 @@ class MainControl:
         self.cycle = int(self.dut.cycle.value)
         return self.cycle
 
+    def taking(self):
+        return self.mode == SINK_READY
+
     def book(self):
         """Account for the beat that the coming rising edge takes; True when it is a last beat."""
-        if self.mode != SINK_READY or not self.presented:
+        if not self.taking() or not self.presented:
             return False
         if self.taken == 0:
             self.headers.append((self.cycle, words_of(int(self.dut.m_axis_tdata.value))[3] & 0xFFFF))
@@ -86,6 +89,18 @@ class MainControl:
                 return True
             self.book()
         return False
+
+
+class MainWatch(MainControl):
+    """Books the beats of the main port as its sink takes them, whatever drives the sink."""
+
+    def taking(self):
+        return str(self.dut.m_axis_tready.value) == "1"
+
+    async def run(self):
+        while True:
+            await self.tick()
+            self.book()
 
 
 def spec_admission(choices, before):
