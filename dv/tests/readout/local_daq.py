@@ -83,8 +83,9 @@ class LocalDaqCheck:
 
     def _explain(self, segment, admitted):
         copied, arrived = set(admitted), set(segment.arrived)
-        # with the port stopped at the end, admitted fragments after the last one seen may still wait
-        waiting = max(arrived, default=-1) if segment.last and self.open_end else None
+        # with the port stopped at the end, admitted fragments after the last one seen may still wait, and a
+        # reset clears those still buffered at its assertion
+        waiting = max(arrived, default=-1) if not segment.last or self.open_end else None
         for choice in segment.choices:
             if choice.index in copied and choice.index not in arrived:
                 if waiting is not None and choice.index > waiting:
