@@ -142,3 +142,7 @@ TESTS += [
     top("readout_ldq_enable", "test_ldq_settings", public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="enable_cleared_queued")),
 ]
+# local-DAQ port: reset with the port busy and an access in the first cycle after it
+TESTS += [
+    top("readout_ldq_reset", "test_ldq_reset", two_state="gt_top", public=["gt_readout_tb"]),
+]
