@@ -146,3 +146,16 @@ TESTS += [
 TESTS += [
     top("readout_ldq_reset", "test_ldq_reset", two_state="gt_top", public=["gt_readout_tb"]),
 ]
+# the throughput cases without the local port and with every kind selected, short in the default set and long
+# when named
+LOCAL_THROUGHPUT = dict(target="local_every_kind", off="local_unsuppressed", stopped="local_stopped")
+TESTS += [
+    top(f"readout_throughput_ldq_{case}", "test_throughput", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in LOCAL_THROUGHPUT.items()
+]
+TESTS += [] if not os.environ.get("READOUT_LONG") else [
+    top(f"readout_throughput_long_ldq_{case}", "test_throughput", timeout=10800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
+    for case, test in LOCAL_THROUGHPUT.items()
+]

@@ -3,9 +3,12 @@ import os
 import cocotb
 
 from gt_model.fragments import EMPTY, LOST, MET_ENABLED
+from gt_model.ldq import EVERY_KIND
 from gt_model.showers import ShowerSource
 from harness import Setup, run_seed
+from ldq_bench import relative_stream, relative_throttle
 from plan import seeded
+from readout_env import SINK_HOLD, SINK_RANDOM
 from scenarios import check_counters, check_sums, random_met, summary, traffic_run
 
 CROSSINGS = int(os.environ.get("READOUT_THROUGHPUT_CROSSINGS", "3000"))
@@ -13,10 +16,11 @@ WARNING, BUSY = 1, 2
 OCCUPANCY_TARGET = 512
 
 
-async def throughput(dut, name, *, mode, minimal, salt, tail=260, started=None, met=None, **options):
+async def throughput(dut, name, *, mode, minimal, salt, tail=260, started=None, met=None, ldq=None, ldq_sink=None,
+                     **options):
     """options go to traffic_run, and started(run) runs once the run has started."""
     setup = Setup(orbit_length=256, latency=100, zs_mode=mode, zs_normal=140, zs_minimal=minimal,
-                  rin_timeout=255, met=met)
+                  rin_timeout=255, met=met, ldq=ldq, ldq_sink=ldq_sink)
     seed = run_seed()
     options.setdefault("source", ShowerSource(seed * 31 + salt))
     run = await traffic_run(dut, setup, salt=salt, crossings=CROSSINGS, mean=48, stall=25, medium=0.0,
@@ -107,3 +111,58 @@ async def met_unsuppressed(dut):
                                                    tail=1100)
     assert throttle >= BUSY, f"throttle only reached {throttle}"
     assert run.kinds().get(LOST, 0) == 0
+
+
+async def with_and_without_local(dut, name, sink, **case):
+    """One case run twice on the same traffic, with the local port left at reset and then with every kind
+    selected, prescale 1: the main stream, the throttle changes and the output high-water mark must not
+    change. The local figures are reported."""
+    throttle, high_water, plain = await throughput(dut, name, **case)
+    seen = relative_stream(plain), relative_throttle(plain)
+    stopped = sink[0] == SINK_HOLD
+    local_name = f"{name}, local port {'stopped' if stopped else f'with {sink[1]}% backpressure'}"
+
+    async def started(run):
+        run.ldq_open_end = stopped
+
+    local_throttle, local_high_water, run = await throughput(dut, local_name, ldq=dict(EVERY_KIND), ldq_sink=sink,
+                                                             started=started, **case)
+    registers = run.local.registers
+    line = (f"{local_name}: LDQ_COPIED {registers['copied']}, LDQ_DROPPED {registers['dropped']}, "
+            f"LDQ_STATUS.HIGH_WATER {registers['high_water']} beats; {run.local.summary()}")
+    dut._log.info("%s", line)
+    with open("throughput.txt", "a") as handle:
+        handle.write(line + "\n")
+    assert relative_stream(run) == seen[0], "the main stream differs with the local port"
+    assert relative_throttle(run) == seen[1], "the throttle changes differ with the local port"
+    assert local_high_water == high_water, f"high-water {local_high_water} beats, {high_water} without the local port"
+    assert registers["copied"] > 0 and (stopped or len(run.local.final.arrived) > 0)
+    return throttle, high_water, run
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def local_every_kind(dut):
+    """The target case without the local port and with every kind copied under 25% local backpressure."""
+    throttle, high_water, _ = await with_and_without_local(dut, "selective, minimal 110", (SINK_RANDOM, 25),
+                                                           mode=2, minimal=110, salt=61)
+    assert throttle <= WARNING, f"throttle reached {throttle}"
+    assert high_water < OCCUPANCY_TARGET, f"occupancy high-water {high_water} beats"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def local_unsuppressed(dut):
+    """The unsuppressed case without the local port and with every kind copied under 25% local backpressure."""
+    throttle, _, run = await with_and_without_local(dut, "suppression off", (SINK_RANDOM, 25), mode=0, minimal=110,
+                                                    salt=63, tail=1100)
+    assert throttle >= BUSY, f"throttle only reached {throttle}"
+    assert run.kinds().get(LOST, 0) == 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def local_stopped(dut):
+    """The target case without the local port and with every kind selected and ldq_axis_tready low throughout."""
+    throttle, high_water, run = await with_and_without_local(dut, "selective, minimal 110", (SINK_HOLD, 0), mode=2,
+                                                             minimal=110, salt=61)
+    assert throttle <= WARNING, f"throttle reached {throttle}"
+    assert high_water < OCCUPANCY_TARGET, f"occupancy high-water {high_water} beats"
+    assert not run.local.final.words and run.local.registers["dropped"] > 0
