@@ -79,7 +79,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
-| mutants | every row killed or proved equivalent, at most two waived | 71 live rows of 78, the 14 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 61 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
+| mutants | every row killed or proved equivalent, at most two waived | 85 live rows of 92, the 14 latest drawn from the lines of the local-DAQ unit and its registers: 74 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation; rerun on this tree in 47 s, 83 s, 39 s and 52 s on a machine at a load average of 15 to 28, the second after a first run past 300 s at that load | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 15 of 15 proofs pass (14 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 11 cover runs reach their cases; the descriptor read-ahead is in `l1b_order`, `l1b_classes` and `l1b_flags`, and the output handler's header in the cycle it takes a descriptor in `evb_out` (293.1 s, the longest) | `make formal` |
 | cells and area, full size | (reported) | 1,176,229 cells (249,166 registers), 299,491 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits), the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth`, and for `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=met` |
