@@ -159,3 +159,7 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
         env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
     for case, test in LOCAL_THROUGHPUT.items()
 ]
+# local-DAQ registers: LDQ_CFG active copy and upsets, status, counters and the drop interrupt
+TESTS += [
+    top("readout_ldq_registers", "test_ldq_registers", public=["gt_readout_tb"]),
+]
