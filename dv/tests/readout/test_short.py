@@ -2,6 +2,7 @@ import cocotb
 
 from gt_model.config import TriggerConfig, trigger_writes
 from gt_model.fragments import NORMAL, NUM_BUILDERS, LINKS_PER_BUILDER, REJECTED
+from gt_model.ldq import EVERY_KIND
 from gt_model.showers import ShowerSource
 from gt_model.timing import L1A
 from harness import Run, Setup, configure_readout, run_seed
@@ -21,7 +22,7 @@ def short_setup():
     # noise alone keeps almost nothing at the normal threshold, so only the shower events pass
     return Setup(orbit_length=ORBIT, latency=20, zs_mode=2, rin_timeout=64, filter_enable=True,
                  filter_min=1500, filter_max=0xFFFFFFF, pedestal=90, threshold_loss=3,
-                 force_mask={4: 0x3, 20: 0x1000000})
+                 force_mask={4: 0x3, 20: 0x1000000}, ldq=dict(EVERY_KIND), ldq_sink=(SINK_RANDOM, 25))
 
 
 class OneQuiet(ShowerSource):
@@ -40,7 +41,8 @@ async def configure_changes(env, setup):
 
 @cocotb.test(timeout_time=15, timeout_unit="us")
 async def few_events(dut):
-    """Five L1As with selective suppression through every builder, one rejected by the filter."""
+    """Five L1As with selective suppression through every builder, one rejected by the filter, each copied
+    to the local port with every kind selected and 25% backpressure on both ports."""
     seed = run_seed()
     rng = seeded(seed, 71)
     setup = short_setup()
@@ -48,7 +50,9 @@ async def few_events(dut):
     await env.stop_stimulus()
     await env.reset()
     await configure_changes(env, setup)
+    await env.write_reg("LDQ_CFG", **setup.ldq)
     await env.sink(SINK_RANDOM, 25, seed * 977 + 71)
+    await env.ldq_sink(*setup.ldq_sink, seed * 991 + 71)
 
     run = Run(env, setup, seed, CROSSINGS, tail=TAIL)
     plan = await run.begin()
@@ -72,3 +76,6 @@ async def few_events(dut):
     assert kinds.get(REJECTED, 0) == 1 and kinds.get(NORMAL, 0) == len(L1AS) - 1, kinds
     assert model.events[QUIET_EVENT].expected_kind == REJECTED, "the event without a shower passed"
     assert builders == list(range(NUM_BUILDERS)), f"kept channels only in builders {builders}"
+    copies = run.local.final.arrived
+    assert len(copies) == len(L1AS) and run.local.registers["copied"] == len(L1AS), \
+        f"{len(copies)} fragments on the local port, LDQ_COPIED {run.local.registers['copied']}"
