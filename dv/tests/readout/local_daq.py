@@ -83,17 +83,19 @@ class LocalDaqCheck:
 
     def _explain(self, segment, admitted):
         copied, arrived = set(admitted), set(segment.arrived)
-        # with the port stopped at the end, admitted fragments after the last one seen may still wait
-        waiting = max(arrived, default=-1) if segment.last and self.open_end else None
+        capacity = segment.admission.capacity
+        # admitted fragments after the last one seen may still wait in the buffer at a reset, or at the
+        # end with the port stopped
+        waiting = max(arrived, default=-1) if not segment.last or self.open_end else None
         for choice in segment.choices:
             if choice.index in copied and choice.index not in arrived:
                 if waiting is not None and choice.index > waiting:
                     continue
-                self.failures.append(f"{choice.fragment.name()} admitted (fill {choice.fill[1]} of 1,024 "
-                                     f"before it), not seen on the local port")
+                self.failures.append(f"{choice.fragment.name()} admitted (fill {choice.fill[1]} of "
+                                     f"{capacity} before it), not seen on the local port")
             elif choice.index in arrived and choice.index not in copied:
                 self.failures.append(f"{choice.fragment.name()} seen on the local port, the model drops it "
-                                     f"(fill {choice.fill[1]} of 1,024 before its {choice.size} beats)")
+                                     f"(fill {choice.fill[1]} of {capacity} before its {choice.size} beats)")
 
     def _tail(self, segment):
         if not segment.tail:
