@@ -127,3 +127,24 @@ TESTS += [
     dict(name="readout_ldq_model", toplevel="gt_model_tb", filelists=["dv/tb/gt_model_tb.f"],
          module="test_ldq_model", env=ENV, timeout=300),
 ]
+
+# local-DAQ port at the top level, one entry per case; the calibration bench gives the calibration events
+LDQ_ENV = dict(ENV, PYTHONPATH=os.pathsep.join((PYTHONPATH, str(DV / "tests" / "calibration"))))
+LDQ_CASES = dict(
+    disabled=("disabled_at_reset", [1]),
+    every_kind=("every_kind_no_backpressure", [1, 2]),
+    prescale=("prescale_mixed_kinds", [1]),
+    cal_alone=("calibration_bit_alone", [1]),
+    fill=("stopped_until_full", [1, 2]),
+    room=("exact_room", [1]),
+    largest=("largest_fragment", [1]),
+    cal_full=("calibration_unsuppressed", [1]),
+    backpressure_25=("local_backpressure_25", [1, 2]),
+    backpressure_75=("local_backpressure_75", [1, 2]),
+    streaming=("one_word_per_cycle", [1, 2]),
+)
+TESTS += [
+    top(f"readout_ldq_{case}", "test_ldq", seeds=seeds, public=["gt_readout_tb"],
+        env=dict(LDQ_ENV, COCOTB_TEST_FILTER=test))
+    for case, (test, seeds) in LDQ_CASES.items()
+]
