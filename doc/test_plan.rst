@@ -1077,6 +1077,36 @@ The targets and invariants below are checked on every run of the tests named, ra
    * - flags of a slot committed before its broadcast is due, so that the flags-ready guard never
        holds a broadcast back (``flags_before_bcast_a`` in ``gt_l1b_slots_chk``, proved by ``l1b_flags``)
      - ``l1b_smoke``, ``readout_l1b`` and every other test that holds ``gt_l1b``
+   * - every local-DAQ fragment word for word against its main copy, as an in-order subsequence of the
+       selected main fragments with nothing partial, the admitted set exactly as the model's, and
+       ``LDQ_COPIED``, ``LDQ_DROPPED``, ``IRQ_STATUS.LDQ_DROP`` and ``LDQ_STATUS`` against the model
+     - every ``readout_*`` and ``calibration_*`` test (``READOUT_LDQ`` turns the port on in those that
+       leave it off)
+   * - the local-DAQ model against hand-worked selection and admission cases
+     - ``readout_ldq_model``
+   * - the local-DAQ port disabled at reset under traffic: main stream and throttle against the model,
+       ``ldq_axis_tvalid`` never high
+     - ``readout_ldq_disabled``
+   * - every kind selected with prescale 1 and no backpressure: the local stream equal to the main one
+     - ``readout_ldq_every_kind``
+   * - prescale 3 with calibration, empty, rejected, lost and flushed fragments, and ``LDQ_CFG`` written
+       again mid-run
+     - ``readout_ldq_prescale``
+   * - an empty calibration fragment selected by ``SEL_CAL`` alone
+     - ``readout_ldq_cal_alone``
+   * - the local port stopped until the buffer fills, then released: drops, no partial fragment, and the
+       main stream and throttle cycle for cycle as with the port disabled
+     - ``readout_ldq_fill``
+   * - a fragment whose reservation is exactly the room left (admitted) and one of one beat more
+       (dropped), with the drop counter, the interrupt and the high-water mark
+     - ``readout_ldq_room``
+   * - the largest fragment (630 beats) and a calibration fragment without suppression (622 beats),
+       each copied whole
+     - ``readout_ldq_largest``, ``readout_ldq_cal_full``
+   * - 25% and 75% random backpressure on the local port with every kind selected
+     - ``readout_ldq_backpressure_25``, ``readout_ldq_backpressure_75``
+   * - one local word every cycle across fragment boundaries once a stopped port is released
+     - ``readout_ldq_streaming``
 
 Measured coverage
 -----------------
