@@ -212,7 +212,11 @@ async def status_sequence(run, watch, log, writes):
     await status_reads(env, "after the second burst", log)
     await env.ldq_sink(SINK_READY)
     await ClockCycles(env.clk, 100)
-    writes["while_draining"] = (await env.write(REGS.address("LDQ_STATUS"), 0xFFFFFFFF)).cycle
+    # a pair leaves the fill every 8 cycles, and writes 5 cycles apart meet it in each phase
+    start = await env.now() + 1
+    for step in range(8):
+        record = await env.access(True, REGS.address("LDQ_STATUS"), 0xFFFFFFFF, setup_cycle=start + 5 * step)
+    writes["while_draining"] = record.cycle
     await status_reads(env, "high-water cleared while draining", log)
     await local_idle(env)
     await status_reads(env, "drained", log)
