@@ -803,19 +803,19 @@ Registers
      - ``csr_shadow``
    * - write of ``LDQ_STATUS`` with ``HIGH_WATER`` above zero
      - ``gt_csr_cov.c_ldq_high_water_clear``
-     - none yet
+     - ``readout_ldq_registers``
    * - write of ``LDQ_STATUS`` in a cycle in which the fill changes
      - ``gt_csr_cov.c_ldq_high_water_clear_fill_change``
-     - none yet
+     - ``readout_ldq_registers``
    * - fragment copied to the local-DAQ buffer
      - ``gt_csr_cov.c_ldq_copied``
-     - none yet
+     - ``readout_ldq_registers``, ``readout_ldq_resync_copy``
    * - counter clear in the cycle of a copied fragment
      - ``gt_csr_cov.c_ldq_copied_meets_clear``
      - none yet
    * - selected fragment dropped
      - ``gt_csr_cov.c_ldq_dropped``
-     - none yet
+     - ``readout_ldq_registers``, ``readout_ldq_cfg_write``
    * - counter clear in the cycle of a dropped fragment
      - ``gt_csr_cov.c_ldq_dropped_meets_clear``
      - none yet
@@ -1079,31 +1079,31 @@ port always ready.
      - ``ldq_unit``
    * - fragment of exactly the room left admitted
      - ``gt_ldq_cov.c_exact_room``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_resync_copy``
    * - fragment one beat longer than the room left dropped
      - ``gt_ldq_cov.c_one_beat_over``
      - ``ldq_unit``
    * - fill at 1,024 beats
      - ``gt_ldq_cov.c_fill_full``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_resync_copy``
    * - fill at 1,024 beats with a word held on the local port
      - ``gt_ldq_cov.c_full_stalled``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_resync_copy``
    * - copy cut short, its unused reservation freed
      - ``gt_ldq_cov.c_truncated_copy``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_resync_copy``
    * - pair released in the cycle of an admission
      - ``gt_ldq_cov.c_release_at_admit``
      - ``ldq_unit``
    * - header decided in the cycle of a settings write
      - ``gt_ldq_cov.c_decided_at_write``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_cfg_write``
    * - enable cleared with a word held on the local port
      - ``gt_ldq_cov.c_enable_cleared_queued``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_enable``
    * - prescale count wrapping, the second pick without a write
      - ``gt_ldq_cov.c_prescale_wrap``
-     - ``ldq_unit``
+     - ``ldq_unit``, ``readout_ldq_reset``
    * - pair closed by a trailer in its low beat
      - ``gt_ldq_cov.c_trailer_closes_pair``
      - ``ldq_unit``
@@ -1236,6 +1236,48 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``readout_ldq_backpressure_25``, ``readout_ldq_backpressure_75``
    * - one local word every cycle across fragment boundaries once a stopped port is released
      - ``readout_ldq_streaming``
+   * - resyncs that cut a fragment while its copy is in progress: the cut copy equal to the main one and
+       the flushed fragments behind it copied with ``SEL_FLUSHED`` set and not with it clear; with the
+       port stopped and the buffer filled exactly by the cut copy's reservation, its spare reservation
+       freed for the header two cycles after its trailer and not for the one in the cycle after it, and
+       ``LDQ_STATUS`` and ``LDQ_DROPPED`` against the same rule
+     - ``readout_ldq_resync_copy``
+   * - ``LDQ_CFG`` written in each cycle from three before to three after a header's transfer, clearing
+       or setting the enable or ``SEL_NORMAL``, changing the prescale or writing it again, first with
+       room in the buffer and then with it full: the header's selection by the write cycle, with the
+       prescale count restarted, seen as a copy or as a drop in the counters
+     - ``readout_ldq_cfg_write``
+   * - ``ENABLE`` cleared during a copy with copies queued behind a stopped port, then set again: the
+       queued copies and the one in progress leave whole, ``LDQ_COPIED`` unchanged while clear, the
+       first header after the set copied
+     - ``readout_ldq_enable``
+   * - five resets with the local port busy, each with another of ``LDQ_CFG``, ``LDQ_STATUS``,
+       ``LDQ_COPIED``, ``LDQ_DROPPED`` and a write of ``LDQ_CFG`` in the first cycle after it:
+       ``ldq_axis_tvalid`` low in reset and at the release, the registers at their reset values, the
+       active copy with them, no local word before the next admission, from random initial state
+     - ``readout_ldq_reset``
+   * - the resync target with every kind selected and ``ldq_axis_tready`` high and then low throughout:
+       the main stream and the throttle changes cycle for cycle, and the crossings to event 0's last
+       beat, as in the same run without the local port
+     - ``readout_ldq_resync_target``
+   * - the throughput target and suppression off with every kind selected, prescale 1 and 25% random
+       backpressure on both ports, and the target with ``ldq_axis_tready`` low throughout: the main
+       stream and the throttle changes cycle for cycle and the output high-water mark as in the same
+       traffic without the local port, with the drops and ``LDQ_STATUS.HIGH_WATER`` reported
+     - ``readout_throughput_ldq_*``, ``readout_throughput_long_ldq_*``
+   * - ``LDQ_CFG`` at its active address after a write, under ``CTRL.SHADOW_HOLD``, after a BC0 and after
+       a one-byte write; a flip of its ``SEL_FLUSHED`` and of its ``ENABLE`` bit by ``INJECT`` through
+       the active and the staging address while flushed fragments cross the port: every header
+       meanwhile selected by the last applied value, the stored bad copy read back until the scrubber
+       reloads it within a round, ``PARITY_STATUS`` and ``IRQ_STATUS.PARITY``
+     - ``readout_ldq_registers``
+   * - ``LDQ_STATUS.HIGH_WATER`` cleared by a write with the fill still and while it falls and then
+       following the fill, ``CMD.COUNTER_CLEAR`` on ``LDQ_COPIED`` and ``LDQ_DROPPED``, and
+       ``IRQ_STATUS.LDQ_DROP`` through ``IRQ_MASK`` to ``irq_o`` and cleared by a write of 1
+     - ``readout_ldq_registers``
+   * - the short readout case with every kind copied under 25% backpressure on both ports, on the RTL
+       and on the synthesized netlist
+     - ``readout_short``, ``gls_short``
 
 Measured coverage
 -----------------
