@@ -259,22 +259,22 @@ class Admission:
 
     def counters(self, clears=()):
         """(least, most) LDQ_COPIED and LDQ_DROPPED after the counter clears given by cycle."""
-        return (self._count(self.admitted, clears), self._count(self.dropped, clears))
-
-    @staticmethod
-    def _count(choices, clears):
-        last = max(clears, default=None)
-        if last is None:
-            count = len(choices)
-            return min(count, COUNTER_MAX), min(count, COUNTER_MAX)
-        surely = [c for c in choices if c.fragment.header_cycle > last + CLEAR_WINDOW]
-        maybe = [c for c in choices if abs(c.fragment.header_cycle - last) <= CLEAR_WINDOW]
-        return min(len(surely), COUNTER_MAX), min(len(surely) + len(maybe), COUNTER_MAX)
+        return counted(self.admitted, clears), counted(self.dropped, clears)
 
     def drop_irq(self, clears=()):
         """(least, most) of IRQ_STATUS.LDQ_DROP after the W1C clears of the bit given by cycle."""
-        least, most = self._count(self.dropped, clears)
+        least, most = counted(self.dropped, clears)
         return int(least > 0), int(most > 0)
+
+
+def counted(choices, clears=()):
+    """(least, most) saturating count of the decisions for these choices after the last clear."""
+    last = max(clears, default=None)
+    if last is None:
+        return min(len(choices), COUNTER_MAX), min(len(choices), COUNTER_MAX)
+    surely = [c for c in choices if c.fragment.header_cycle > last + CLEAR_WINDOW]
+    maybe = [c for c in choices if abs(c.fragment.header_cycle - last) <= CLEAR_WINDOW]
+    return min(len(surely), COUNTER_MAX), min(len(surely) + len(maybe), COUNTER_MAX)
 
 
 def pair_releases(fragments, tail=()):

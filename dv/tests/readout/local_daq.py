@@ -2,7 +2,8 @@ import os
 from dataclasses import dataclass, field
 
 from gt_model.ldq import (
-    EVERY_KIND, WORDS_PER_BEAT, Admission, LdqConfig, local_fragments, main_fragments, match, pair_releases, select,
+    EVERY_KIND, WORDS_PER_BEAT, Admission, LdqConfig, counted, local_fragments, main_fragments, match, pair_releases,
+    select,
 )
 from gt_model.regs import REGS
 
@@ -32,6 +33,7 @@ class Segment:
     local: list = None
     tail: list = None
     arrived: list = field(default_factory=list)
+    matched: bool = True
 
 
 class LocalDaqCheck:
@@ -70,6 +72,7 @@ class LocalDaqCheck:
         segment.local, segment.tail = local_fragments(segment.words)
         segment.arrived, failures = match(segment.local, segment.choices)
         self.failures += failures
+        segment.matched = not failures
         seen = set(segment.arrived)
         releases = pair_releases(segment.local, segment.tail)
         segment.admission = Admission(segment.choices, releases, observed=lambda index: index in seen).run()
@@ -78,7 +81,8 @@ class LocalDaqCheck:
         if self.exact and admitted != segment.arrived:
             self._explain(segment, admitted)
         self._tail(segment)
-        if segment.last and self.ready_from is not None:
+        # the cycles of the main beats are known only for local fragments that matched
+        if segment.last and self.ready_from is not None and segment.matched:
             self._timing(segment)
 
     def _explain(self, segment, admitted):
@@ -156,9 +160,9 @@ class LocalDaqCheck:
         status = REGS["LDQ_STATUS"].decode(await env.read_reg("LDQ_STATUS"))
         read_cycle = env.apb_log[-1].cycle
         expected = dict(
-            copied=admission._count(arrived, counter_clears),
-            dropped=admission._count(missing, counter_clears),
-            irq=tuple(int(n > 0) for n in admission._count(missing, irq_clears)),
+            copied=counted(arrived, counter_clears),
+            dropped=counted(missing, counter_clears),
+            irq=tuple(int(n > 0) for n in counted(missing, irq_clears)),
             fill=admission.fill_after(read_cycle),
             high_water=admission.high_water,
         )
@@ -172,7 +176,7 @@ class LocalDaqCheck:
         for key, (least, most) in expected.items():
             if not least <= seen[key] <= most:
                 span = f"{least}" if least == most else f"{least} to {most}"
-                failures.append(f"local-DAQ {key} {seen[key]}, expected {span}")
+                failures.append(f"register {key} {seen[key]}, expected {span}")
         self.registers = seen
         return failures
 
@@ -180,6 +184,8 @@ class LocalDaqCheck:
         segment = self.final
         selected = [c for c in segment.choices if c.selected]
         open_ones = [c for c in selected if c.open]
-        return (("still sending at the end, " if self.draining else "") + f"{len(segment.choices)} main fragments, {len(selected)} selected, {len(segment.arrived)} copied, "
-                f"{len(selected) - len(segment.arrived)} not copied, {len(segment.words)} local words"
-                + (f", {len(open_ones)} decisions left open" if open_ones else ""))
+        text = (f"{len(segment.choices)} main fragments, {len(selected)} selected, {len(segment.arrived)} copied, "
+                f"{len(selected) - len(segment.arrived)} not copied, {len(segment.words)} local words")
+        if open_ones:
+            text += f", {len(open_ones)} decisions left open"
+        return ("still sending at the end, " if self.draining else "") + text

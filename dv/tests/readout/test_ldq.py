@@ -145,9 +145,14 @@ async def every_kind_no_backpressure(dut):
     local stream is the main one, word for word, one word a cycle whenever a pair is waiting."""
     run = await traffic_run(dut, filter_setup(ldq=EVERY_KIND, ldq_sink=(SINK_READY, 0)), salt=402,
                             crossings=12 * ORBIT, mean=40, stall=0)
+    valid_before = run.env.ldq_valid_cycles()
     await run.finish()
     failures = run.failures + await check_counters(run)
     segment = run.local.final
+    # the count that the disabled case expects to stay at zero follows the port
+    if run.env.ldq_valid_cycles() - valid_before < len(segment.words):
+        failures.append(f"{run.env.ldq_valid_cycles() - valid_before} valid cycles counted for "
+                        f"{len(segment.words)} words")
     if segment.arrived != [c.index for c in segment.choices]:
         failures.append(f"{len(segment.arrived)} of {len(segment.choices)} main fragments on the local port")
     local_words = [w[1] for w in segment.words]

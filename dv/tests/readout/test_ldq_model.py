@@ -2,7 +2,7 @@ import cocotb
 
 from gt_model.fragments import CALIBRATION, EMPTY, FLUSHED, LOST, NORMAL, REJECTED, fragment, truncated, words_of
 from gt_model.ldq import (
-    Admission, LdqConfig, MainFragment, Release, local_fragments, main_fragments, match, pair_releases,
+    Admission, LdqConfig, MainFragment, Release, counted, local_fragments, main_fragments, match, pair_releases,
     reservation, select,
 )
 from gt_model.regs import REGS
@@ -108,6 +108,14 @@ async def admission_with_port_stopped(dut):
     assert admission.high_water == (1024, 1024)
     assert admission.counters() == ((3, 3), (3, 3)) and admission.drop_irq() == (1, 1)
     assert admission.fill_after(main[-1].trailer_cycle + 10) == (1024, 1024)
+    # a counter clear: decisions more than 4 cycles after it count, those within 4 cycles may; the
+    # dropped headers 4 and 5 are 5 cycles apart
+    headers = [c.fragment.header_cycle for c in choices]
+    assert headers[5] - headers[4] == 5
+    assert counted(admission.dropped, [headers[4] - 5]) == (2, 2)
+    assert counted(admission.dropped, [headers[4] + 4]) == (0, 2)
+    assert counted(admission.dropped, [headers[4] + 5]) == (0, 1)
+    assert admission.drop_irq([headers[5] + 5]) == (0, 0)
 
     lengths = [622, 378, 23, 2]
     main = stream([make(k, NORMAL, n) for k, n in enumerate(lengths)], gap=3)
