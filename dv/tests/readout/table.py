@@ -144,7 +144,7 @@ LDQ_CASES = dict(
     streaming=("one_word_per_cycle", [1, 2]),
 )
 TESTS += [
-    top(f"readout_ldq_{case}", "test_ldq", seeds=seeds, public=["gt_readout_tb"],
+    top(f"readout_ldq_{case}", "test_ldq_port", seeds=seeds, public=["gt_readout_tb"],
         env=dict(LDQ_ENV, COCOTB_TEST_FILTER=test))
     for case, (test, seeds) in LDQ_CASES.items()
 ]
