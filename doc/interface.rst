@@ -736,7 +736,7 @@ When every link has closed a slot, the event's readout energy is:
 
    E = clamp(sum of kept peaks - forced * FILTER_PEDESTAL + others * FILTER_THR_LOSS, 0, 2**28 - 1)
 
-summed over links whose packet closed without error. The bits ``above_min = E > FILTER_MIN``, ``above_max = E > FILTER_MAX`` and ``in_window`` are formed from the active pair, which ``CMD.FILTER_LATCH`` copies from ``FILTER_MIN_STAGE`` and ``FILTER_MAX_STAGE``. An event with any link closed as missing, timed out or in error is incomplete: it always passes and its header status says so. When ``FILTER_CFG.ENABLE`` is set and a complete event that is not a calibration event is not in window, the event is rejected. A calibration event is never rejected, and its status bits 4 to 8 are formed as for any other event. Its blocks are discarded, its slot is released and a two-beat rejected fragment is sent. The decision uses the active pair at the time the last link closes, so software latches new thresholds while no event is pending or accepts either pair for events in flight.
+summed over links whose packet closed without error. The bits ``above_min = E > FILTER_MIN``, ``above_max = E > FILTER_MAX`` and ``in_window`` are formed from the active pair, which ``CMD.FILTER_LATCH`` copies from ``FILTER_MIN_STAGE`` and ``FILTER_MAX_STAGE``. An event with any link closed as missing, timed out or in error is incomplete: it always passes and its header status says so. When ``FILTER_CFG.ENABLE`` is set and a complete event that is not a calibration event is not in window, the event is rejected. A calibration event is never rejected, and its status bits 4 to 8 are formed as for any other event. Its blocks are discarded, its slot is released and a two-beat rejected fragment is sent. The decision uses the active pair at the time the last link closes, so software latches new thresholds while no event is pending or accepts either pair for events in flight. ``REJECT_COUNT`` counts every reject decision, also that of an event whose fragment a later resync turns into a flushed one.
 
 Fragments
 ---------
