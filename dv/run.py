@@ -2,28 +2,30 @@
 """Run the cocotb tests of dv/tests.py on the simulator, in parallel."""
 
 import argparse
-import contextlib
 import fnmatch
 import hashlib
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
 import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import Future
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 # GT_BUILD names another build folder, so that several trees of runs can live side by side
 BUILD_ROOT = ROOT / os.environ.get("GT_BUILD", "build")
 sys.path.insert(0, str(ROOT / "dv"))
+from slots import Slots, read_times, save_times, wait_measured  # noqa: E402
 from tests import TESTS  # noqa: E402
 
 DEFAULT_TIMEOUT = 600
+# estimate of a run or build that dv/times.tsv does not hold yet and that has no sibling there
+DEFAULT_SECONDS = 60.0
+BUILD_TIMEOUT = 3600
 KEYS = {"dir", "name", "toplevel", "filelists", "module", "parameters", "defines", "seeds",
         "two_state", "plusargs", "env", "timeout", "known_issue", "long", "gate_level", "public",
         "verilator_skip"}
@@ -93,15 +95,28 @@ class Simulator:
     """The simulator of tools/tools.mk, started once per run."""
 
     folder = "test"
+    stage = "test"
 
     def __init__(self, jobs):
-        self.jobs = jobs
+        self.slots = Slots(jobs, BUILD_ROOT / self.folder)
+        self.builds = {}
+        self.lock = threading.Lock()
+        # seconds, processor seconds and peak memory of each build, and what to tell when one ends
+        self.measured = []
+        self.notify = lambda: None
 
-    def order(self, runs):
-        return runs
+    def key(self, test):
+        """Name of the build that the test's runs share, None where every run builds its own."""
+        return None
 
-    def job(self):
-        return contextlib.nullcontext()
+    def built(self, test):
+        """True once the test's build is made or failed, or where it has none."""
+        key = self.key(test)
+        return key is None or self.builds.get(key, {}).get("done", False)
+
+    def building(self, test):
+        key = self.key(test)
+        return key is not None and key in self.builds and not self.builds[key]["done"]
 
     def prepare(self, test):
         return None
@@ -115,20 +130,13 @@ class Simulator:
 
 class Verilator(Simulator):
     """Verilator with coverage. Runs that share a top, file lists, parameters and defines share
-    one build, made before the first of them starts."""
+    one build, made by the first of them to start."""
 
     folder = "coverage"
+    stage = "coverage"
 
     def __init__(self, jobs):
         super().__init__(jobs)
-        self.builds = {}
-        self.lock = threading.Lock()
-        self.jobserver_path = BUILD_ROOT / self.folder / "jobserver"
-        self.jobserver_path.parent.mkdir(parents=True, exist_ok=True)
-        self.jobserver_path.unlink(missing_ok=True)
-        os.mkfifo(self.jobserver_path)
-        self.jobserver = os.open(self.jobserver_path, os.O_RDWR)
-        os.write(self.jobserver, b"+" * max(1, jobs))
         self.library = cocotb_config("--lib-dir")
         self.harness = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
 
@@ -136,15 +144,6 @@ class Verilator(Simulator):
         text = repr((test["toplevel"], test["filelists"], sorted(test.get("parameters", {}).items()),
                      sorted(test.get("defines", {}).items()), test.get("public", [])))
         return f"{test['toplevel']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
-
-    def order(self, runs):
-        """Start the first run of every build before any second one, the builds of most runs first,
-        so that the large benches build side by side and early."""
-        groups = {}
-        for run in runs:
-            groups.setdefault(self.key(run[0]), []).append(run)
-        rank = sorted(groups.values(), key=len, reverse=True)
-        return [group[k] for k in range(len(rank[0])) for group in rank if k < len(group)] if rank else []
 
     def prepare(self, test):
         """Build the test's model once, return None when it is ready or the reason it is not."""
@@ -155,6 +154,7 @@ class Verilator(Simulator):
             if not entry["done"]:
                 entry["problem"] = self.build(test, BUILD_ROOT / self.folder / "obj" / key)
                 entry["done"] = True
+                self.notify()
         return entry["problem"]
 
     def build(self, test, folder):
@@ -182,39 +182,32 @@ class Verilator(Simulator):
         command.append(str(self.harness))
         return self.compile(folder, command)
 
-    @contextlib.contextmanager
-    def job(self):
-        """Hold one job of the jobserver. Every run and every build's make holds one while it works,
-        and a make takes more for its own compiles, so no more than the given jobs run at once and a
-        build left alone takes them all."""
-        os.read(self.jobserver, 1)
-        try:
-            yield
-        finally:
-            os.write(self.jobserver, b"+")
-
-    def job_slots(self):
-        return f"-j{self.jobs} --jobserver-auth=fifo:{self.jobserver_path}"
-
     def compile(self, folder, command):
+        """Verilate, then compile with a make that holds one job slot while it works and takes
+        more from the pool for its own compiles, so that a build left alone takes them all."""
         compile_step = ["make", "-s", "-C", str(folder), "-f", "Vtop.mk", *VERILATOR_OPT]
         env = dict(os.environ)
-        env["MAKEFLAGS"] = self.job_slots()
+        env["MAKEFLAGS"] = self.slots.makeflags()
         if CCACHE:
             compile_step.append("OBJCACHE=ccache")
             env.setdefault("CCACHE_DIR", str(BUILD_ROOT / self.folder / "ccache"))
         log_path = folder / "build.log"
+        total = [0.0, 0.0, 0.0]
         with open(log_path, "w") as log:
             for step in (command, compile_step):
                 log.write(" ".join(step) + "\n")
                 log.flush()
-                start = time.monotonic()
-                with self.job():
-                    code = subprocess.run(step, cwd=folder, env=env, stdout=log,
-                                          stderr=subprocess.STDOUT).returncode
-                log.write(f"step took {time.monotonic() - start:.0f} s\n")
+                with self.slots.hold():
+                    start = time.monotonic()
+                    process = subprocess.Popen(step, cwd=folder, env=env, stdout=log,
+                                               stderr=subprocess.STDOUT, start_new_session=True)
+                    code, cpu, memory = wait_measured(process, BUILD_TIMEOUT)
+                    seconds = time.monotonic() - start
+                log.write(f"step took {seconds:.0f} s, {cpu:.0f} processor seconds, {memory:.0f} MB\n")
+                total = [total[0] + seconds, total[1] + cpu, max(total[2], memory)]
                 if code != 0:
-                    return f"not built, log {log_path.relative_to(ROOT)}"
+                    return f"not built{' in time' if code is None else ''}, log {log_path.relative_to(ROOT)}"
+        self.measured.append((f"build {folder.name}", "-", *total))
         return None
 
     def command(self, test, seed, folder):
@@ -229,20 +222,86 @@ class Verilator(Simulator):
         return {"COCOTB_TRUST_INERTIAL_WRITES": "1"}
 
 
+class Estimates:
+    """Expected wall seconds of runs and builds, from dv/times.tsv. A run not measured yet takes
+    the mean of its other seeds, else the longest measured run of its top, else the default, so
+    that a new entry of a large bench still starts early."""
+
+    def __init__(self, simulator):
+        self.simulator = simulator
+        self.times = read_times(simulator.stage)
+        tops = {t["name"]: t["toplevel"] for t in TESTS}
+        self.by_name, self.by_top = {}, {}
+        for (name, seed), seconds in self.times.items():
+            self.by_name.setdefault(name, []).append(seconds)
+            if name in tops:
+                self.by_top.setdefault(tops[name], []).append(seconds)
+
+    def run(self, test, seed):
+        if (test["name"], str(seed)) in self.times:
+            return self.times[(test["name"], str(seed))]
+        if test["name"] in self.by_name:
+            return sum(self.by_name[test["name"]]) / len(self.by_name[test["name"]])
+        return max(self.by_top.get(test["toplevel"], [DEFAULT_SECONDS]))
+
+    def build(self, test):
+        key = self.simulator.key(test)
+        if key is None:
+            return 0.0
+        if (f"build {key}", "-") in self.times:
+            return self.times[(f"build {key}", "-")]
+        return max([s for (n, _), s in self.times.items() if n.startswith(f"build {test['toplevel']}-")]
+                   or [DEFAULT_SECONDS])
+
+
+class Queue:
+    """Runs in order of expected length, the build first where one is needed. A worker takes the
+    longest run whose build is made or not yet started, and waits while only runs whose build is
+    under way are left."""
+
+    def __init__(self, simulator, runs, estimates):
+        self.simulator = simulator
+        self.pending = sorted(runs, reverse=True, key=lambda run: (
+            estimates.run(*run) + estimates.build(run[0])))
+        self.condition = threading.Condition()
+        simulator.notify = self.finished
+
+    def take(self):
+        with self.condition:
+            while self.pending:
+                for index, (test, seed) in enumerate(self.pending):
+                    if not self.simulator.building(test):
+                        if not self.simulator.built(test):
+                            key = self.simulator.key(test)
+                            self.simulator.builds.setdefault(
+                                key, {"lock": threading.Lock(), "problem": None, "done": False})
+                        return self.pending.pop(index)
+                self.condition.wait()
+            return None
+
+    def finished(self):
+        with self.condition:
+            self.condition.notify_all()
+
+
 def run_one(simulator, test, seed, base_env):
+    """Label, passes, failures, problem, first error line of the log, and the measured seconds,
+    processor seconds and peak memory in MB of the run."""
     label = f"{test['name']} seed {seed}"
+    usage = (0.0, 0.0, 0.0)
     try:
         problem = simulator.prepare(test)
         if problem:
-            return label, 0, 1, problem
-        label, passed, failed, problem, folder = run_sim(simulator, test, seed, base_env)
+            return label, 0, 1, problem, "", usage
+        passed, failed, problem, folder, usage = run_sim(simulator, test, seed, base_env)
     except Exception as error:  # a broken entry fails its own run only
-        return label, 0, 1, f"runner error: {error!r}"
+        return label, 0, 1, f"runner error: {error!r}", "", usage
+    first = ""
     if problem:
         log = folder / "sim.log"
         first = next((line.strip() for line in log.open(errors="replace") if ERROR.search(line)), "")
-        problem += f", log {log.relative_to(ROOT)}" + (f"\n     {first}" if first else "")
-    return label, passed, failed, problem
+        problem += f", log {log.relative_to(ROOT)}"
+    return label, passed, failed, problem, first, usage
 
 
 def run_sim(simulator, test, seed, base_env):
@@ -261,8 +320,8 @@ def run_sim(simulator, test, seed, base_env):
     env.update(simulator.environment(test, seed, folder))
     env.update({k: str(v) for k, v in test.get("env", {}).items()})
     command = simulator.command(test, seed, folder)
-    label = f"{test['name']} seed {seed}"
-    with open(folder / "sim.log", "w") as log, simulator.job():
+    with open(folder / "sim.log", "w") as log, simulator.slots.hold():
+        start = time.monotonic()
         process = subprocess.Popen(
             command,
             cwd=folder,
@@ -271,29 +330,30 @@ def run_sim(simulator, test, seed, base_env):
             stderr=subprocess.STDOUT,
             start_new_session=True,
         )
-        try:
-            code = process.wait(timeout=test.get("timeout", DEFAULT_TIMEOUT))
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return label, 0, 1, "timed out", folder
+        code, cpu, memory = wait_measured(process, test.get("timeout", DEFAULT_TIMEOUT))
+        usage = (time.monotonic() - start, cpu, memory)
+    if code is None:
+        return 0, 1, "timed out", folder, usage
     if not results.exists():
-        return label, 0, 1, "no results file", folder
+        return 0, 1, "no results file", folder, usage
     passed, failed = read_results(results)
     if code != 0:
-        return label, passed, failed + 1, f"simulator exit {code}", folder
+        return passed, failed + 1, f"simulator exit {code}", folder, usage
     if passed + failed == 0:
-        return label, 0, 1, "no test ran", folder
-    return label, passed, failed, "failed" if failed else "", folder
+        return 0, 1, "no test ran", folder, usage
+    return passed, failed, "failed" if failed else "", folder, usage
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", help="test names or patterns, comma separated")
     parser.add_argument("--list", action="store_true", help="list the tests")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(),
+                        help="runs and compiles at once, or the workers that share the pool of GT_JOBSERVER")
     parser.add_argument("--sim", choices=["default", "verilator"], default="default",
                         help="the simulator of tools/tools.mk, or Verilator with coverage")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write the measured seconds of the passing runs into dv/times.tsv")
     args = parser.parse_args()
 
     for test in TESTS:
@@ -327,36 +387,72 @@ def main():
         skipped = [t for t in tests if t.get("verilator_skip")]
         tests = [t for t in tests if not t.get("verilator_skip")]
     runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
+    queue = Queue(simulator, runs, Estimates(simulator))
+    futures = {(t["name"], s): Future() for t, s in runs}
+
+    def worker():
+        while (run := queue.take()) is not None:
+            test, seed = run
+            futures[(test["name"], seed)].set_result(run_one(simulator, test, seed, base_env))
+            queue.finished()
+
+    start = time.monotonic()
+    workers = [threading.Thread(target=worker, daemon=True) for _ in range(min(max(1, args.jobs), len(runs)))]
+    for thread in workers:
+        thread.start()
+
     total_passed = total_failed = 0
     known = []
     outcomes = []
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        submitted = {}
-        for test, seed in simulator.order(runs):
-            submitted[(test["name"], seed)] = pool.submit(run_one, simulator, test, seed, base_env)
-        futures = [(t, s, submitted[(t["name"], s)]) for t, s in runs]
-        for test, seed, future in futures:
-            label, passed, failed, problem = future.result()
-            # a failing test listed as a known issue is reported and kept out of the count
-            if problem and test.get("known_issue"):
-                known.append(f"{label}: {test['known_issue']}")
-                print(f"KNOWN {label} ({passed} of {passed + failed} tests passed, {problem})")
-                outcomes.append((test["name"], seed, "known"))
-                continue
-            total_passed += passed
-            total_failed += failed
-            if problem:
-                print(f"FAIL {label} ({passed} of {passed + failed} tests passed, {problem})")
-            else:
-                print(f"ok   {label} ({passed} tests)", flush=True)
-            outcomes.append((test["name"], seed, "fail" if problem else "ok"))
+    measured = []
+    table = []
+    for test, seed in runs:
+        label, passed, failed, problem, first, usage = futures[(test["name"], seed)].result()
+        seconds, cpu, memory = usage
+        table.append((test["name"], seed, *usage, "fail" if problem else "ok"))
+        # a failing test listed as a known issue is reported and kept out of the count
+        if problem and test.get("known_issue"):
+            known.append(f"{label}: {test['known_issue']}")
+            print(f"KNOWN {label} ({passed} of {passed + failed} tests passed, {problem}, {seconds:.0f} s)")
+            outcomes.append((test["name"], seed, "known"))
+            continue
+        total_passed += passed
+        total_failed += failed
+        if problem:
+            print(f"FAIL {label} ({passed} of {passed + failed} tests passed, {problem}, {seconds:.0f} s)")
+            if first:
+                print(f"     {first}")
+        else:
+            print(f"ok   {label} ({passed} tests, {seconds:.0f} s)", flush=True)
+            measured.append((test["name"], seed, seconds, cpu, memory))
+        outcomes.append((test["name"], seed, "fail" if problem else "ok"))
+    for thread in workers:
+        thread.join()
+    measured += simulator.measured
     for test in skipped:
         print(f"SKIP {test['name']} (not run under Verilator: {test['verilator_skip']})")
         outcomes += [(test["name"], seed, "skipped") for seed in test.get("seeds", [1])]
+
+    folder = BUILD_ROOT / simulator.folder
+    folder.mkdir(parents=True, exist_ok=True)
     if args.sim == "verilator":
         # the coverage report reads the outcome of every run from here
-        table = BUILD_ROOT / simulator.folder / "runs.tsv"
-        table.write_text("".join(f"{name}\t{seed}\t{result}\n" for name, seed, result in outcomes))
+        (folder / "runs.tsv").write_text(
+            "".join(f"{name}\t{seed}\t{result}\n" for name, seed, result in outcomes))
+    # wall and processor seconds and peak memory of every run and build, the longest first
+    table += [(*build, "ok") for build in simulator.measured]
+    table.sort(key=lambda row: -row[2])
+    (folder / "times.tsv").write_text(
+        "name\tseed\tseconds\tcpu\tmemory\tresult\n"
+        + "".join(f"{n}\t{s}\t{w:.1f}\t{c:.1f}\t{m:.0f}\t{r}\n" for n, s, w, c, m, r in table))
+    if args.save_times:
+        save_times(simulator.stage, measured)
+
+    count = len(simulator.measured)
+    builds = f" and {count} build{'s' if count != 1 else ''}" if count else ""
+    print(f"{len(runs)} runs{builds} in {time.monotonic() - start:.0f} s, "
+          f"{sum(row[3] for row in table):.0f} processor seconds, the longest "
+          + ", ".join(f"{n} {'' if s == '-' else f'seed {s} '}{w:.0f} s" for n, s, w, *_ in table[:3]))
     if total_passed + total_failed == 0:
         total_failed = 1
     for line in known:
