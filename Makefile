@@ -73,20 +73,24 @@ elab:
 	  echo "elab $(b)"; \
 	  $(call elab_cmd,$(filter-out dv/%,$(call build_lists,$(b))),$(call build_top,$(b)),$(call build_params,$(b)));)
 
+# SAVE_TIMES=1 writes the measured times of the runs into dv/times.tsv, which orders them
+SAVE_TIMES ?=
+save_times = $(if $(SAVE_TIMES),--save-times)
+
 # ONLY=name[,name] runs only those tests
 test:
-	python3 dv/run.py $(if $(ONLY),--only $(ONLY))
+	python3 dv/run.py $(if $(ONLY),--only $(ONLY)) $(save_times)
 
 # SymbiYosys proofs of formal/proofs.py, ONLY=name[,name] runs a subset
 formal:
-	python3 formal/run.py $(if $(ONLY),--only $(ONLY))
+	python3 formal/run.py $(if $(ONLY),--only $(ONLY)) $(save_times)
 
 # the same tests under Verilator with line, branch and cover-point coverage, then the report;
 # ONLY=name[,name] runs only those tests, and COVERAGE_JOBS sets how many run at once
 COVERAGE_JOBS ?= $(shell nproc)
 coverage:
 	@status=0; \
-	python3 dv/run.py --sim verilator -j $(COVERAGE_JOBS) $(if $(ONLY),--only $(ONLY)) || status=1; \
+	python3 dv/run.py --sim verilator -j $(COVERAGE_JOBS) $(if $(ONLY),--only $(ONLY)) $(save_times) || status=1; \
 	python3 dv/coverage/report.py || status=1; \
 	exit $$status
 
@@ -95,11 +99,11 @@ coverage-report:
 	python3 dv/coverage/report.py
 
 # one-line RTL faults of dv/mutants/mutants.tsv, all rows or those of
-# MUTANT_UNITS="unit unit", with at most MUTANT_JOBS simulator or prover jobs
+# MUTANT_UNITS="unit unit", with at most MUTANT_JOBS rows or proofs at once
 MUTANT_UNITS ?=
 MUTANT_JOBS ?=
 mutants:
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS))
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS)) $(save_times)
 
 # survivors of the mutant table proved equivalent, listed in dv/mutants/proven.tsv
 mutant-proofs:

@@ -1,6 +1,7 @@
-# Proofs run by formal/run.py, the longest first so that two at a time end
-# together. A proof listed with known_issue is expected to end in a
-# counterexample, which is reported and kept out of the count.
+# Proofs run by formal/run.py, which starts the longest first by their times
+# in dv/times.tsv, and those not timed yet in this order. A proof listed with
+# known_issue is expected to end in a counterexample, which is reported and
+# kept out of the count.
 
 PROOFS = [
     # progress within a bound, with slot release

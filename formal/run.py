@@ -4,7 +4,6 @@
 import argparse
 import fnmatch
 import os
-import signal
 import subprocess
 import sys
 import time
@@ -15,9 +14,13 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent
 BUILD = ROOT / "build" / "formal"
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv"))
 from proofs import PROOFS  # noqa: E402
+from slots import Slots, read_times, save_times, wait_measured  # noqa: E402
 
 DEFAULT_TIMEOUT = 600
+# expected seconds of a proof that dv/times.tsv does not hold yet
+DEFAULT_SECONDS = 60.0
 KEYS = {"name", "sby", "task", "known_issue"}
 
 
@@ -62,24 +65,23 @@ def proof_scope(proof):
     return scope(HERE / proof["sby"], proof.get("task", ""))
 
 
-def run_one(proof, timeout):
+def run_one(proof, timeout, slots):
+    """Result, wall and processor seconds, peak memory and detail of one proof, timed from when
+    it has a slot."""
     sby = HERE / proof["sby"]
     workdir = BUILD / proof["name"]
     command = ["sby", "-f", "-d", str(workdir), sby.name] + (
         [proof["task"]] if proof.get("task") else [])
-    start = time.monotonic()
     workdir.parent.mkdir(parents=True, exist_ok=True)
     log_path = BUILD / f"{proof['name']}.log"
-    with open(log_path, "w") as log:
+    with open(log_path, "w") as log, slots.hold():
+        start = time.monotonic()
         process = subprocess.Popen(command, cwd=sby.parent, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "undecided, timed out", time.monotonic() - start, ""
-    seconds = time.monotonic() - start
+        code, cpu, memory = wait_measured(process, timeout)
+        seconds = time.monotonic() - start
+    if code is None:
+        return "undecided, timed out", seconds, cpu, memory, ""
     status_file = workdir / "status"
     words = status_file.read_text().split() if status_file.exists() else []
     status = words[0] if words else "ERROR"
@@ -95,13 +97,16 @@ def run_one(proof, timeout):
     else:
         result = {"PASS": "proved", "FAIL": "counterexample", "UNKNOWN": "undecided"}.get(
             status, "error")
-    return result, seconds, detail
+    return result, seconds, cpu, memory, detail
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", default="", help="proof names or patterns, comma separated")
-    parser.add_argument("-j", "--jobs", type=int, default=2, help="proofs run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(),
+                        help="proofs at once, or the proofs that share the pool of GT_JOBSERVER")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write the measured seconds of the passing proofs into dv/times.tsv")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT,
                         help="wall-clock seconds per proof")
     parser.add_argument("--list", action="store_true", help="print the proofs and exit")
@@ -118,12 +123,21 @@ def main():
             print(f"{proof['name']:20} {proof['sby']:30} {proof_scope(proof)}")
         return 0
 
+    # the longest proofs start first, by their last measured times
+    times = read_times("formal")
+    order = sorted(selected, key=lambda p: -times.get((p["name"], "-"), DEFAULT_SECONDS))
+    slots = Slots(args.jobs, BUILD)
     passed = failed = 0
     known = []
+    measured = []
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(p, pool.submit(run_one, p, args.timeout)) for p in selected]
+        submitted = {p["name"]: pool.submit(run_one, p, args.timeout, slots) for p in order}
+        futures = [(p, submitted[p["name"]]) for p in selected]
         for proof, future in futures:
-            result, seconds, detail = future.result()
+            result, seconds, cpu, memory, detail = future.result()
+            if result in ("proved", "reached"):
+                measured.append((proof["name"], "-", seconds, cpu, memory))
             label = f"{proof['name']:20} {proof_scope(proof):34} {seconds:6.1f} s"
             # only a counterexample counts as the known issue, an error or undecided run fails
             if result == "counterexample" and proof.get("known_issue"):
@@ -137,6 +151,10 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL  {label} {result} {detail}".rstrip(), flush=True)
+    if args.save_times:
+        save_times("formal", measured)
+    print(f"{len(selected)} proofs in {time.monotonic() - start:.0f} s, "
+          f"{sum(m[3] for m in measured):.0f} processor seconds in the passing ones")
     if passed + failed == 0:
         failed = 1
     for line in known:

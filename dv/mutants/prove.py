@@ -6,9 +6,10 @@ import os
 import shutil
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from run import BUILD, HERE, ROOT, apply_fault, read_tsv, run_logged, unplaced
+from run import BUILD, HERE, ROOT, Slots, apply_fault, read_tsv, run_logged, unplaced
 
 
 def outcome(workdir):
@@ -43,7 +44,7 @@ def prove_sby(proof, folder, timeout):
         left = timeout - (time.monotonic() - start)
         command = ["sby", "-f", "-d", str(folder / task), proof.name, task]
         with open(folder / f"{task}.log", "w") as log:
-            if left <= 0 or not run_logged(command, proof.parent, log, left):
+            if left <= 0 or not run_logged(command, proof.parent, log, left)[0]:
                 return "undecided, timed out", time.monotonic() - start
         status = sby_status(folder / task)
         if status == "ERROR":
@@ -55,7 +56,7 @@ def prove_sby(proof, folder, timeout):
     return "undecided", time.monotonic() - start
 
 
-def prove(entry, row, jobs, timeout):
+def prove(entry, row, timeout):
     folder = BUILD / "proofs" / entry["id"]
     shutil.rmtree(folder, ignore_errors=True)
 
@@ -73,10 +74,10 @@ def prove(entry, row, jobs, timeout):
     if entry["proof"].endswith(".sby"):
         return prove_sby(ROOT / entry["proof"], folder, timeout)
 
-    command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(ROOT / entry["proof"])]
+    command = ["eqy", "-f", "-j", "1", "-d", "work", str(ROOT / entry["proof"])]
     start = time.monotonic()
     with open(folder / "eqy.log", "w") as log:
-        if not run_logged(command, folder, log, timeout):
+        if not run_logged(command, folder, log, timeout)[0]:
             return "undecided, timed out", time.monotonic() - start
     return outcome(folder / "work"), time.monotonic() - start
 
@@ -86,7 +87,8 @@ def main():
     parser.add_argument("--ids", default="", help="row ids, comma separated")
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--proven", type=Path, default=HERE / "proven.tsv")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(), help="eqy jobs")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(),
+                        help="proofs at once, or the proofs that share the pool of GT_JOBSERVER")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per proof")
     args = parser.parse_args()
 
@@ -98,16 +100,27 @@ def main():
         print("prove.py: no row selected")
         return 1
 
-    results = []
-    for entry in selected:
+    # each proof holds one job slot, and its time runs from when it has one
+    slots = Slots(args.jobs, BUILD / "proofs")
+
+    def attempt(entry):
         row = rows.get(entry["id"])
         if row is None or row.get("status"):
-            result, seconds = "not in the table", 0.0
-        else:
-            result, seconds = prove(entry, row, max(1, args.jobs), args.timeout)
-        print(f"{entry['id']:5} {entry['proof']} {result} ({seconds:.0f} s)", flush=True)
-        results.append(dict(id=entry["id"], proof=entry["proof"], result=result,
-                            seconds=f"{seconds:.0f}"))
+            return "not in the table", 0.0
+        with slots.hold():
+            try:
+                return prove(entry, row, args.timeout)
+            except Exception as error:  # a broken proof fails on its own
+                return f"error, {error!r}", 0.0
+
+    results = []
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [(entry, pool.submit(attempt, entry)) for entry in selected]
+        for entry, future in futures:
+            result, seconds = future.result()
+            print(f"{entry['id']:5} {entry['proof']} {result} ({seconds:.0f} s)", flush=True)
+            results.append(dict(id=entry["id"], proof=entry["proof"], result=result,
+                                seconds=f"{seconds:.0f}"))
 
     BUILD.mkdir(parents=True, exist_ok=True)
     with open(BUILD / "proofs.tsv", "w") as out:
@@ -119,6 +132,7 @@ def main():
     failing = [result for result, entry in zip(results, selected)
                if result["result"] != "proved" or entry["result"] != "proved"]
     print(f"{len(results)} proofs, {len(results) - len(failing)} proved, {len(failing)} failing")
+    print(f"{len(results) - len(failing)} passed, {len(failing)} failed")
     return 1 if failing else 0
 
 

@@ -3,18 +3,23 @@
 
 import argparse
 import csv
+import fnmatch
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 BUILD = ROOT / "build" / "mutants"
+sys.path.insert(0, str(ROOT / "dv"))
+from slots import JOBSERVER, Slots, read_times, save_times, wait_measured  # noqa: E402
+
+DEFAULT_SECONDS = 60.0
 COPIED = ["rtl", "dv", "sw", "doc", "tools", "Makefile"]
 MAX_WAIVERS = 2
 RUN_LINE = re.compile(r"^(ok|FAIL)\s+(\S+) seed (\d+) \((.*)")
@@ -66,17 +71,13 @@ def apply_fault(target, row):
     return index, lines
 
 
-def run_logged(command, cwd, log, timeout):
-    """Run command with its output in the open file log. False if it ran out of time and was killed."""
-    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+def run_logged(command, cwd, log, timeout, env=None):
+    """Run command with its output in the open file log. Returns False if it ran out of time and
+    was killed, and its processor seconds and peak memory."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env,
                                start_new_session=True)
-    try:
-        process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return False
-    return True
+    code, cpu, memory = wait_measured(process, timeout)
+    return code is not None, cpu, memory
 
 
 def classify(output, tree):
@@ -110,7 +111,16 @@ def classify(output, tree):
     return "not run", output.strip().splitlines()[-1] if output.strip() else "no output"
 
 
-def run_row(row, jobs, timeout):
+def estimate(row, times, test_times):
+    """Expected seconds of a row: its own last time, else the sum of its test's timed runs."""
+    if (row["id"], "-") in times:
+        return times[(row["id"], "-")]
+    return sum(seconds for (name, _), seconds in test_times.items()
+               if fnmatch.fnmatchcase(name, row["test"])) or DEFAULT_SECONDS
+
+
+def run_row(row, slots, timeout):
+    """Result, detail, line, and the seconds, processor seconds and peak memory of the row's run."""
     folder = BUILD / row["id"]
     tree = folder / "tree"
     shutil.rmtree(folder, ignore_errors=True)
@@ -125,15 +135,21 @@ def run_row(row, jobs, timeout):
 
     index, lines = apply_fault(tree / row["file"], row)
     if index is None:
-        return (*unplaced(lines, row), None)
+        return (*unplaced(lines, row), None, 0.0, 0.0, 0.0)
 
-    command = [sys.executable, "dv/run.py", "--only", row["test"], "-j", str(jobs)]
-    with open(folder / "run.log", "w+") as log:
-        if not run_logged(command, tree, log, timeout):
-            return "timed out", "wall clock", index + 1
+    # the row holds one job slot and runs its seeds one after another in a pool of its own, so
+    # that its wall clock starts only once it has a slot
+    command = [sys.executable, "dv/run.py", "--only", row["test"], "-j", "1"]
+    env = {k: v for k, v in os.environ.items() if k != JOBSERVER}
+    with open(folder / "run.log", "w+") as log, slots.hold():
+        start = time.monotonic()
+        finished, cpu, memory = run_logged(command, tree, log, timeout, env)
+        seconds = time.monotonic() - start
+        if not finished:
+            return "timed out", "wall clock", index + 1, seconds, cpu, memory
         log.seek(0)
         output = log.read()
-    return (*classify(output, tree), index + 1)
+    return (*classify(output, tree), index + 1, seconds, cpu, memory)
 
 
 def main():
@@ -144,7 +160,9 @@ def main():
     parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
     parser.add_argument("--proven", type=Path, default=HERE / "proven.tsv")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count(),
-                        help="simulator runs at once, shared out among the rows")
+                        help="rows at once, or the rows that share the pool of GT_JOBSERVER")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write the measured seconds of the killed rows into dv/times.tsv")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per row")
     parser.add_argument("--mark", action="store_true",
                         help="mark rows that do not build or whose line is gone in the table")
@@ -173,16 +191,25 @@ def main():
         return 1
 
     jobs = max(1, args.jobs)
-    inner = max(1, jobs // min(jobs, len(live)))
     BUILD.mkdir(parents=True, exist_ok=True)
+    slots = Slots(jobs, BUILD)
+    times, test_times = read_times("mutants"), read_times("test")
+    order = sorted(live, key=lambda row: -estimate(row, times, test_times))
     results = []
+    measured = []
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=min(jobs, len(live))) as pool:
-        futures = [(row, pool.submit(run_row, row, inner, args.timeout)) for row in live]
+        submitted = {row["id"]: pool.submit(run_row, row, slots, args.timeout) for row in order}
+        futures = [(row, submitted[row["id"]]) for row in live]
         for row, future in futures:
+            seconds = cpu = memory = 0.0
             try:
-                result, detail, line = future.result()
+                result, detail, line, seconds, cpu, memory = future.result()
             except Exception as error:  # a broken row fails on its own
                 result, detail, line = "not run", repr(error), None
+            if result == "killed":
+                measured.append((row["id"], "-", seconds, cpu, memory))
+            detail += f", {seconds:.0f} s"
             if line and str(line) != row["line"]:
                 detail += f", line now {line}"
             proved = result == "survived" and row["id"] in proven
@@ -209,13 +236,17 @@ def main():
         writer.writerows(results)
     if args.mark:
         write_table(args.table, rows)
+    if args.save_times:
+        save_times("mutants", measured)
 
     counts = {}
     for result in results:
         counts[result["result"]] = counts.get(result["result"], 0) + 1
     failing = [r for r in results if r["result"] != "killed" and not r["waived"] and not r["proved"]]
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"{len(results)} mutants: {summary}, {len(failing)} failing")
+    print(f"{len(results)} mutants: {summary}, {len(failing)} failing, in {time.monotonic() - start:.0f} s, "
+          f"{sum(m[3] for m in measured):.0f} processor seconds in the killed rows")
+    print(f"{len(results) - len(failing)} passed, {len(failing)} failed")
     return 1 if failing else 0
 
 

@@ -32,6 +32,7 @@ prep -top gt_l1b_m31_fv
 rtl ../../../../rtl
 mutants.tsv ../../mutants.tsv
 run.py ../../run.py
+slots.py ../../../slots.py
 mutant_copy.py ../../../../formal/slots/mutant_copy.py
 gt_l1b_flags_fv.sv ../../../../formal/slots/gt_l1b_flags_fv.sv
 gt_l1b_m31_fv.sv

@@ -30,5 +30,6 @@ prep -top gt_evb_build_m52_fv
 rtl ../../../../rtl
 mutants.tsv ../../mutants.tsv
 run.py ../../run.py
+slots.py ../../../slots.py
 mutant_copy.py ../../../../formal/slots/mutant_copy.py
 gt_evb_build_m52_fv.sv

@@ -28,5 +28,6 @@ prep -top gt_cal_miter_fv
 rtl ../../../../rtl
 mutants.tsv ../../mutants.tsv
 run.py ../../run.py
+slots.py ../../../slots.py
 mutant_copy.py ../../../../formal/slots/mutant_copy.py
 gt_cal_miter_fv.sv ../cal/gt_cal_miter_fv.sv
