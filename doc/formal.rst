@@ -10,7 +10,7 @@ Unbounded proofs use k-induction (``smtbmc`` with Bitwuzla or Yices) or property
 Running
 -------
 
-``make formal`` runs every proof of ``formal/proofs.py`` with ``formal/run.py``, two at a time, and prints one line per proof and a closing ``N passed, N failed`` line. ``make formal ONLY=name[,name]`` runs a subset. Each run has its folder ``build/formal/<name>/`` and its log ``build/formal/<name>.log``. A counterexample, an undecided or timed-out proof, an unreached cover point and a tool error all fail the run. A proof listed with a ``known_issue`` is reported as known when it ends in a counterexample, and is left out of the count.
+``make formal`` runs every proof of ``formal/proofs.py`` with ``formal/run.py``, one per processor and the longest first by their times in ``dv/times.tsv``, and prints one line per proof with its wall time and a closing ``N passed, N failed`` line. The 600 s limit of a proof starts once it has its job slot (``dv/README.rst``). ``make formal ONLY=name[,name]`` runs a subset. Each run has its folder ``build/formal/<name>/`` and its log ``build/formal/<name>.log``. A counterexample, an undecided or timed-out proof, an unreached cover point and a tool error all fail the run. A proof listed with a ``known_issue`` is reported as known when it ends in a counterexample, and is left out of the count.
 
 Proofs
 ------
