@@ -197,6 +197,7 @@ def main():
     order = sorted(live, key=lambda row: -estimate(row, times, test_times))
     results = []
     measured = []
+    processor = 0.0
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=min(jobs, len(live))) as pool:
         submitted = {row["id"]: pool.submit(run_row, row, slots, args.timeout) for row in order}
@@ -207,6 +208,7 @@ def main():
                 result, detail, line, seconds, cpu, memory = future.result()
             except Exception as error:  # a broken row fails on its own
                 result, detail, line = "not run", repr(error), None
+            processor += cpu
             if result == "killed":
                 measured.append((row["id"], "-", seconds, cpu, memory))
             detail += f", {seconds:.0f} s"
@@ -245,7 +247,7 @@ def main():
     failing = [r for r in results if r["result"] != "killed" and not r["waived"] and not r["proved"]]
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"{len(results)} mutants: {summary}, {len(failing)} failing, in {time.monotonic() - start:.0f} s, "
-          f"{sum(m[3] for m in measured):.0f} processor seconds in the killed rows")
+          f"{processor:.0f} processor seconds")
     print(f"{len(results) - len(failing)} passed, {len(failing)} failed")
     return 1 if failing else 0
 
