@@ -61,7 +61,23 @@ make model      # Murphi models of the event-slot protocol (outside CI)
 make regs       # regenerate the register package, C header and register manual
 ```
 
-CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and runs `make lint elab mutant-proofs mutants`, then `make formal`, `make test` and `make coverage`. Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
+CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and then runs `make coverage`, `make test`, `make formal`, `make mutants`, `make mutant-proofs`, and `make lint` followed by `make elab`, all at once. Every job of these stages (a test run, a Verilator build, a proof, a mutant row, or lint and elab together) holds one slot of a pool with one slot per processor, and each stage starts its longest jobs first by the measured times in `dv/times.tsv` ([dv/README.rst](dv/README.rst)). The machine thus stays busy to the end without running more jobs than it has processors, and a 2-core machine runs the same jobs two at a time. Each stage's output is printed once all have ended, followed by its exit status, wall time and counts, and the last line, `N passed, N failed`, adds up the tests of every stage: cocotb tests on the simulator and under Verilator, mutant rows, mutant proofs and formal proofs, with lint, elab and the coverage report as one check each. A stage that fails fails the run.
+
+The clean-clone run below was measured with `HOME=$(mktemp -d) bash .ci/run` in a fresh clone of this tree, on the 8-core machine with 23 GB, while other work shared it (load average 4.4 at the start and 12.7 at the end, of which about 7 was this run). Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
+
+| Stage | Jobs | Wall time | Processor time | Longest job |
+|---|---|---|---|---|
+| `make coverage` | 184 runs, 38 Verilator builds, report | 19.7 min | 45.7 min | build of `gt_readout_tb`, 6.4 min |
+| `make test` | 186 runs (608 cocotb tests) | 19.3 min | 64.4 min | `readout_throughput_timing`, 3.9 min |
+| `make mutants` | 71 rows | 15.5 min | 8.8 min of the 61 killed rows | m64, 90 s |
+| `make formal` | 26 proofs and cover runs | 7.3 min | 9.9 min | `evb_out`, 4.0 min |
+| `make mutant-proofs` | 10 proofs | 2.0 min | | m38, 82 s |
+| `make lint`, then `make elab` | 32 builds each | 1.3 min, 4 s | | |
+| whole run, installs included | | 19.7 min | 135 min | |
+
+A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. With the stages run one after another, CI had taken 63 minutes on the previous tree at a load average near 3. The run ended with 1,211 passed and 108 failed. Every failure is in the nine CSR test entries on both simulators, with the spy cover point that only they reach, because the generated register files do not yet hold the registers of the local-DAQ port. Those runs take seconds, so the times above hold.
+
+Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
