@@ -34,5 +34,6 @@ prep -top gt_ldq_m80_fv
 rtl ../../../../rtl
 mutants.tsv ../../mutants.tsv
 run.py ../../run.py
+slots.py ../../../slots.py
 mutant_copy.py ../../../../formal/slots/mutant_copy.py
 gt_ldq_m80_fv.sv
