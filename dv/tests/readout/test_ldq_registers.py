@@ -113,7 +113,7 @@ async def cfg_upset_by_inject(dut):
     await active_copy(run, checks)
     upsets = [await upset(run, bit, address, resync) for bit, address, resync in UPSETS]
     await main
-    model = await run.finish()
+    await run.finish()
     failures = run.failures + await check_counters(run, skip=("EMPTY_COUNT", "LOST_COUNT"))
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
 
@@ -236,7 +236,7 @@ async def status_counters_and_interrupt(dut):
     cocotb.start_soon(watch.run())
     log, writes = [], {}
     await status_sequence(run, watch, log, writes)
-    model = await run.finish()
+    await run.finish()
     # CMD.COUNTER_CLEAR also clears the readout counters, which the model counts from reset
     failures = run.failures
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"

@@ -84,8 +84,9 @@ async def reset_in_traffic(dut):
     epochs = []
     for (assert_cycle, release), access in zip(marks["resets"], FIRST_ACCESSES):
         epochs.append(await reset_with_access(env, setup, assert_cycle, release, access))
-    model = await run.finish()
+    await run.finish()
     failures = run.failures + await check_counters(run)
+    dut._log.info("%s", summary(run))
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
 
     reset_value = REGS["LDQ_CFG"].reset_value()

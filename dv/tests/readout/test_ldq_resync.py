@@ -88,7 +88,7 @@ async def truncated_copy(dut):
     reads = {}
     await software(run, reads)
     await main
-    model = await run.finish()
+    await run.finish()
     failures = run.failures + await check_counters(run, skip=("EMPTY_COUNT", "LOST_COUNT"))
 
     segment = run.local.final

@@ -112,7 +112,7 @@ async def write_around_header(dut):
     control = MainControl(run.env)
     steps = []
     await around_headers(run, control, steps)
-    model = await run.finish()
+    await run.finish()
     failures = run.failures + await check_counters(run)
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
 
@@ -184,7 +184,7 @@ async def enable_cleared_queued(dut):
     await env.until(plan.cycle(marks["set"]) - 8)
     copied_before_set = await env.read_field("LDQ_COPIED", "VALUE")
     set_write = await env.write_reg("LDQ_CFG", **EVERY_KIND)
-    model = await run.finish()
+    await run.finish()
     failures = run.failures + await check_counters(run)
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
 
