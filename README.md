@@ -114,6 +114,8 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
 | two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (65 of 65 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
 | throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 279 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
+| throughput with the local-DAQ port: the target traffic and the unsuppressed case with every kind selected, prescale 1 and 25% random backpressure on both ports, and the target traffic with `ldq_axis_tready` low throughout | main stream, throttle and output occupancy as without the local port; local drops and high-water mark reported | main stream and throttle identical cycle for cycle to the same run without the local port in all three (seed 1, 24,000 crossings): target traffic READY with a high-water mark of 79 beats (507 L1As), of which 507 copied, none dropped, local high-water mark 344 beats; unsuppressed BUSY reached, high-water mark 1,023 beats (504 L1As), 336 copied and 168 dropped, local high-water mark 1,024 beats; local port stopped, 18 copied and 489 dropped, local high-water mark 1,004 beats | `READOUT_LONG=1 make test ONLY='readout_throughput_long_ldq_*'` |
+| first correct fragment after resync with the local-DAQ port | the main figure unchanged | event 0's last beat at 36.0 crossings without the local port, with it enabled for every kind and `ldq_axis_tready` high, and with it low throughout, the main stream identical cycle for cycle in the three runs (the seed's backpressure differs from that of `readout_resync`) | `make test ONLY=readout_ldq_resync_target` |
 
 The six long throughput runs were repeated on this tree, with the descriptor and the close valid registered, and gave the figures above again, fragment for fragment against the model. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
