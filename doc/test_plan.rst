@@ -812,13 +812,13 @@ Registers
      - ``readout_ldq_registers``, ``readout_ldq_resync_copy``
    * - counter clear in the cycle of a copied fragment
      - ``gt_csr_cov.c_ldq_copied_meets_clear``
-     - none yet
+     - ``readout_ldq_counter_clear``
    * - selected fragment dropped
      - ``gt_csr_cov.c_ldq_dropped``
      - ``readout_ldq_registers``, ``readout_ldq_cfg_write``
    * - counter clear in the cycle of a dropped fragment
      - ``gt_csr_cov.c_ldq_dropped_meets_clear``
-     - none yet
+     - ``readout_ldq_counter_clear``
 
 Calibration sequencer
 ---------------------
@@ -1275,6 +1275,11 @@ The targets and invariants below are checked on every run of the tests named, ra
        following the fill, ``CMD.COUNTER_CLEAR`` on ``LDQ_COPIED`` and ``LDQ_DROPPED``, and
        ``IRQ_STATUS.LDQ_DROP`` through ``IRQ_MASK`` to ``irq_o`` and cleared by a write of 1
      - ``readout_ldq_registers``
+   * - ``CMD.COUNTER_CLEAR`` written in each cycle from six before to six after a header's transfer, for
+       copied fragments and then for dropped ones behind a stopped port: ``LDQ_COPIED`` and
+       ``LDQ_DROPPED`` at one for a clear before the count and at zero for one that meets or follows it,
+       either value only within 4 cycles of the header, and a single step from one to zero over the sweep
+     - ``readout_ldq_counter_clear``
    * - the short readout case with every kind copied under 25% backpressure on both ports, on the RTL
        and on the synthesized netlist
      - ``readout_short``, ``gls_short``

@@ -156,12 +156,15 @@ TESTS += [
     top("readout_ldq_resync_target", "test_ldq_resync", timeout=1800, public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="recovery_unchanged")),
 ]
-# local-DAQ port: LDQ_CFG written around a header, and the enable cleared with copies queued
+# local-DAQ port: LDQ_CFG and counter clears written around a header, and the enable cleared with copies
+# queued
 TESTS += [
     top("readout_ldq_cfg_write", "test_ldq_settings", public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="write_around_header")),
     top("readout_ldq_enable", "test_ldq_settings", public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="enable_cleared_queued")),
+    top("readout_ldq_counter_clear", "test_ldq_settings", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="counter_clear_around_decision")),
 ]
 # local-DAQ port: reset with the port busy and an access in the first cycle after it
 TESTS += [

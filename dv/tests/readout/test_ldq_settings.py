@@ -4,13 +4,13 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from gt_model.fragments import NORMAL
-from gt_model.ldq import BUFFER_BEATS, EVERY_KIND, LdqConfig, reservation, select
+from gt_model.ldq import BUFFER_BEATS, CLEAR_WINDOW, EVERY_KIND, LdqConfig, counted, reservation, select
 from gt_model.regs import REGS
 from gt_model.showers import ShowerSource
 from gt_model.timing import L1A
 from harness import Setup, run_seed
 from ldq_bench import MainControl, MainWatch
-from readout_env import SINK_HOLD, SINK_RANDOM
+from readout_env import SINK_HOLD, SINK_RANDOM, SINK_READY
 from scenarios import check_counters, summary, traffic_run
 
 ORBIT = 128
@@ -208,3 +208,115 @@ async def enable_cleared_queued(dut):
     assert len(while_clear) >= 5 and not any(c.selected or c.index in arrived for c in while_clear)
     assert marks["copied_at_clear"] == copied_before_set, "a fragment was copied while ENABLE was clear"
     assert after and after[0].index in arrived, "the first header after the set was not copied"
+
+
+# counter clears swept past the window in which the model leaves their order against a decision open
+CLEAR_OFFSETS = range(-CLEAR_WINDOW - 2, CLEAR_WINDOW + 3)
+CLEAR = REGS["CMD"].encode(COUNTER_CLEAR=1)
+CMD = REGS.address("CMD")
+# cycles from a header first seen presented to its transfer, so that the earliest setup phase comes after it
+CLEAR_LEAD = -CLEAR_OFFSETS[0] + 6
+CLEAR_FILLERS = FILL_UP - len(CLEAR_OFFSETS)
+CLEAR_FILL_FIRST = FIRST + len(CLEAR_OFFSETS) * SPACING + 10
+CLEAR_SECOND = CLEAR_FILL_FIRST + CLEAR_FILLERS * FILL_SPACING + 14
+CLEAR_END = CLEAR_SECOND + len(CLEAR_OFFSETS) * SPACING + 20
+
+
+def clear_plan(plan, rng):
+    for k in range(len(CLEAR_OFFSETS)):
+        plan.add(FIRST + SPACING * k, L1A)
+    for k in range(CLEAR_FILLERS):
+        plan.add(CLEAR_FILL_FIRST + FILL_SPACING * k, L1A)
+    for k in range(len(CLEAR_OFFSETS)):
+        plan.add(CLEAR_SECOND + SPACING * k, L1A)
+
+
+async def clears_around_headers(run, control, steps):
+    """Per round and offset: a header transferred in a planned cycle with a write of CMD.COUNTER_CLEAR
+    completing `offset` cycles from it, and both counters read behind the fragment. The first round is
+    copied, the fillers then leave the stopped port too little room, and the second round is dropped."""
+    env, plan = run.env, run.plan
+    await control.hold_at(plan.cycle(FIRST - 2))
+    for round_index in range(2):
+        if round_index == 1:
+            for _ in range(CLEAR_FILLERS):
+                await control.wait_presented()
+                await control.pass_fragment()
+            steps.append(dict(fill=await env.read_field("LDQ_STATUS", "FILL"), filled=await counters(env)))
+        for offset in CLEAR_OFFSETS:
+            seen = await control.wait_presented()
+            planned = seen + CLEAR_LEAD
+            write = cocotb.start_soon(env.access(True, CMD, CLEAR, setup_cycle=planned + offset - 2))
+            header = await control.pass_fragment(at=planned)
+            record = await write
+            steps.append(dict(round=round_index, offset=offset, planned=planned, header=header, write=record,
+                              counts=await counters(env)))
+    await env.ldq_sink(SINK_READY)
+
+
+def step_boundary(outcomes):
+    """Offset of the first write that leaves the counter at zero, or None when the ones and zeros of the
+    sweep are not a single step from one to zero."""
+    values = [value for _, value in outcomes]
+    first = values.index(0) if 0 in values else len(values)
+    if values != [1] * first + [0] * (len(values) - first):
+        return None
+    return outcomes[first][0] if first < len(values) else None
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def counter_clear_around_decision(dut):
+    """CMD.COUNTER_CLEAR written in each cycle from six before to six after a header's transfer, first for
+    copied fragments and then for dropped ones behind a stopped port: each counter ends at one when the
+    clear comes before the count and at zero when it meets or follows it, by a single step over the sweep."""
+    setup = Setup(orbit_length=ORBIT, latency=60, zs_mode=2, rin_timeout=255, force_mask=FORCED,
+                  ldq=fields(), ldq_sink=(SINK_HOLD, 0))
+    source = ShowerSource(run_seed() * 31 + 84, fraction=0.0)
+    run = await traffic_run(dut, setup, salt=84, crossings=CLEAR_END + 320, stall=0, commands=clear_plan,
+                            source=source, marks=False)
+    control = MainControl(run.env)
+    steps = []
+    await clears_around_headers(run, control, steps)
+    await run.finish()
+    failures = run.failures + await check_counters(run)
+    assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
+
+    segment = run.local.final
+    choices = segment.choices
+    arrived = set(segment.arrived)
+    by_header = {c.fragment.header_cycle: c for c in choices}
+    middle = steps.pop(len(CLEAR_OFFSETS))
+    lengths = sorted({len(c.fragment.beats) for c in choices})
+    dut._log.info("%s; %s; fragment lengths %s; fill %d and counters %s before the second round", summary(run),
+                  run.local.summary(), lengths, middle["fill"], middle["filled"])
+    assert len(choices) == 2 * len(CLEAR_OFFSETS) + CLEAR_FILLERS and lengths == [FRAGMENT_BEATS]
+    assert middle["fill"] == FILL_UP * reservation(FRAGMENT_BEATS), f"LDQ_STATUS.FILL {middle['fill']}"
+    assert middle["filled"] == (CLEAR_FILLERS, 0), f"counters {middle['filled']} after the fillers"
+
+    wrong, outcomes = [], {0: [], 1: []}
+    for step in steps:
+        choice = by_header.get(step["planned"])
+        assert choice is not None and step["header"] == step["planned"], f"header not taken in its cycle: {step}"
+        offset = step["write"].cycle - step["planned"]
+        admitted = step["round"] == 0
+        least, most = counted([choice], [step["write"].cycle])
+        seen = step["counts"][step["round"]]
+        other = step["counts"][1 - step["round"]]
+        outcomes[step["round"]].append((offset, seen))
+        dut._log.info("%s round, clear %+d cycles from the header: LDQ_COPIED %d, LDQ_DROPPED %d, expected %s",
+                      "copied" if admitted else "dropped", offset, *step["counts"],
+                      least if least == most else f"{least} or {most}")
+        if not (choice.selected and choice.admitted == admitted and (choice.index in arrived) == admitted):
+            wrong.append(f"offset {offset:+d}: fragment {choice.index} admitted {choice.admitted}, on the local "
+                         f"port {choice.index in arrived}")
+        if not least <= seen <= most or other != 0:
+            wrong.append(f"{'dropped' if step['round'] else 'copied'} round, clear {offset:+d}: counters "
+                         f"{step['counts']}, expected {least} to {most} and 0")
+    for round_index, seen in outcomes.items():
+        name = "LDQ_DROPPED" if round_index else "LDQ_COPIED"
+        boundary = step_boundary(seen)
+        dut._log.info("%s: first clear that meets the count %s cycles from the header", name, boundary)
+        assert [offset for offset, _ in seen] == list(CLEAR_OFFSETS), f"{name} offsets {seen}"
+        if boundary is None:
+            wrong.append(f"{name} over the sweep {seen} is not one step from one to zero")
+    assert not wrong, f"{len(wrong)} wrong: {wrong[0]}"
