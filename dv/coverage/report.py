@@ -186,7 +186,8 @@ def cover_points(points):
         if not file or not file.startswith("dv/"):
             continue
         if point.get("t") == "user":
-            module = point.get("page", "").split("/", 1)[-1]
+            # a parameterized module carries the simulator's suffix of its parameter values
+            module = point.get("page", "").split("/", 1)[-1].split("__", 1)[0]
             label = point.get("o", "")
             name = f"{module}.{label}" if label != "cover" else f"{module}.cover_line{point.get('l')}"
         elif point.get("t") == "covergroup":
