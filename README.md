@@ -65,19 +65,19 @@ make regs       # regenerate the register package, C header and register manual
 
 CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and then runs `make coverage`, `make test`, `make formal`, `make mutants`, `make mutant-proofs`, and `make lint` followed by `make elab`, all at once. Every job of these stages (a test run, a Verilator build, a proof, a mutant row, or lint and elab together) holds one slot of a pool with one slot per processor, and each stage starts its longest jobs first by the measured times in `dv/times.tsv` ([dv/README.rst](dv/README.rst)). The machine thus stays busy to the end without running more jobs than it has processors, and a 2-core machine runs the same jobs two at a time. Each stage's output is printed once all have ended, followed by its exit status, wall time and counts, and the last line, `N passed, N failed`, adds up the tests of every stage: cocotb tests on the simulator and under Verilator, mutant rows, mutant proofs and formal proofs, with lint, elab and the coverage report as one check each. A stage that fails fails the run.
 
-The clean-clone run below was measured with `HOME=$(mktemp -d) bash .ci/run` in a fresh clone of this tree, on the 8-core machine with 23 GB, while other work shared it (load average 4.4 at the start and 12.7 at the end, of which about 7 was this run). Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
+The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of this tree (commit 7f2c542), on the 8-core machine with 23 GB, while an equivalence run and two proofs of other work shared it (load average 2.7 at the start and 15.2 at the end). Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
 
 | Stage | Jobs | Wall time | Processor time | Longest job |
 |---|---|---|---|---|
-| `make coverage` | 184 runs, 38 Verilator builds, report | 19.7 min | 45.7 min | build of `gt_readout_tb`, 6.4 min |
-| `make test` | 186 runs (608 cocotb tests) | 19.3 min | 64.4 min | `readout_throughput_timing`, 3.9 min |
-| `make mutants` | 71 rows | 15.5 min | 8.8 min of the 61 killed rows | m64, 90 s |
-| `make formal` | 26 proofs and cover runs | 7.3 min | 9.9 min | `evb_out`, 4.0 min |
-| `make mutant-proofs` | 10 proofs | 2.0 min | | m38, 82 s |
-| `make lint`, then `make elab` | 32 builds each | 1.3 min, 4 s | | |
-| whole run, installs included | | 19.7 min | 135 min | |
+| `make coverage` | 217 runs, 39 Verilator builds, report | 25.4 min | 54.7 min | build of `gt_readout_tb`, 5.9 min |
+| `make test` | 219 runs (661 cocotb tests) | 25.5 min | 92.4 min | `readout_throughput_timing`, 2.9 min |
+| `make mutants` | 85 rows | 19.8 min | 16.6 min | m64, 73 s |
+| `make formal` | 30 proofs and cover runs | 7.1 min | 6.5 min | `evb_slots_cover`, 98 s |
+| `make mutant-proofs` | 11 proofs | 4.8 min | | m80, 112 s |
+| `make lint`, then `make elab` | 33 builds each | 61 s, 3 s | | |
+| whole run, after the installs | | 25.6 min | | |
 
-A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. With the stages run one after another, CI had taken 63 minutes on the previous tree at a load average near 3. The run ended with 1,211 passed and 108 failed. Every failure is in the nine CSR test entries on both simulators, with the spy cover point that only they reach, because the generated register files do not yet hold the registers of the local-DAQ port. Those runs take seconds, so the times above hold.
+A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1444 passed, 0 failed`. With the stages run one after another, CI had taken 63 minutes on the tree before the local-DAQ port at a load average near 3, and the first run with the stages side by side took 19.7 minutes on that tree. A 2-core machine has not been timed. It runs the same jobs two at a time, about 175 minutes of processor time in all, so it needs about an hour and a half, within CI's limit of two hours only while its cores are not shared.
 
 Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -99,7 +99,7 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
 | mutants | every row killed or proved equivalent, at most two waived | 85 live rows of 92, the 14 latest drawn from the lines of the local-DAQ unit and its registers: 74 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation; rerun on this tree in 47 s, 83 s, 39 s and 52 s on a machine at a load average of 15 to 28, the second after a first run past 300 s at that load | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 15 of 15 proofs pass (14 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 11 cover runs reach their cases; the descriptor read-ahead is in `l1b_order`, `l1b_classes` and `l1b_flags`, and the output handler's header in the cycle it takes a descriptor in `evb_out` (293.1 s, the longest); that proof is now three tasks, `evb_out_pop`, `evb_out_bound` and `evb_out_length`, which took 2 to 17 s each at a load average of 14 to 22 (doc/formal.rst) | `make formal` |
+| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; the output handler's proof is three tasks, `evb_out_pop`, `evb_out_bound` and `evb_out_length` (6.2 s, 11.5 s and 1.6 s in the CI run above, 293.1 s as one proof in the previous tree), and `ldq` proves the local-DAQ unit at a buffer of 8 beats by k-induction over 4 steps (4.6 s); the longest run is the cover run of `evb_slots` at 98 s | `make formal` |
 | cells and area, full size | (reported) | 1,176,229 cells (249,166 registers), 299,491 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits), the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth`, and for `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=met` |
 | setup slack, slow corner, 384 MHz | no negative slack | +367.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +797.9 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
@@ -109,8 +109,8 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 33 of 33 connections on the layouts above, now with the calibration crossing from registers of `gt_cal` (latest at 236.1 ps at WC), the sums of `gt_met` and the slot broadcast into `gt_evb`; the descriptor with its read-ahead reaches `gt_evb` at 718.0 ps of 781.2 ps at WC; only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
-| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.4% of lines and 98.9% of branches overall; `gt_met` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
-| cover points of the test plan | every point hit | 176 of 176 hit, those of the transverse-energy sums, the shadow hold and the sum words in the fragments included | `make coverage` |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 98.9% of branches overall; `gt_ldq` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
+| cover points of the test plan | every point hit | 209 of 209 hit, the 16 of `gt_ldq` and the 12 of the local-DAQ registers included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
 | two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (65 of 65 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
 | throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 279 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
