@@ -23,7 +23,7 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 
 ## Release status
 
-Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then three items of the later work have been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. Three faults of the calibration landing have been fixed in the same tree: the calibration crossing now reaches `gt_l1b` from registers of `gt_cal`, the next descriptor shows in the cycle after a pop so that two-beat fragments leave every two cycles, and auto-align applies its delays at the BC0 that follows the run for a window that ends at the last bunch of the orbit. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
+Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then every item of the later work has been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. The local-DAQ port brought the unit `gt_ldq`, four top-level ports `ldq_axis_*` and the `LDQ_*` registers. It copies selected fragments from the main port into a buffer of its own and sends them as 32-bit words, and it never holds the main port. With `LDQ_CFG.ENABLE` clear, its reset value, the main stream, the throttle and every other output are as before, and `ldq_axis_tvalid` stays low. Lint now also checks every RTL file against the formatter. Three faults of the calibration landing have been fixed in the same tree: the calibration crossing now reaches `gt_l1b` from registers of `gt_cal`, the next descriptor shows in the cycle after a pop so that two-beat fragments leave every two cycles, and auto-align applies its delays at the BC0 that follows the run for a window that ends at the last bunch of the orbit. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
 
 ## Features
 
