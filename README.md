@@ -100,14 +100,15 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | mutants | every row killed or proved equivalent, at most two waived | 85 live rows of 92, the 14 latest drawn from the lines of the local-DAQ unit and its registers: 74 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation; rerun on this tree in 47 s, 83 s, 39 s and 52 s on a machine at a load average of 15 to 28, the second after a first run past 300 s at that load | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; the output handler's proof is three tasks, `evb_out_pop`, `evb_out_bound` and `evb_out_length` (6.2 s, 11.5 s and 1.6 s in the CI run above, 293.1 s as one proof in the previous tree), and `ldq` proves the local-DAQ unit at a buffer of 8 beats by k-induction over 4 steps (4.6 s); the longest run is the cover run of `evb_slots` at 98 s | `make formal` |
-| cells and area, full size | (reported) | 1,176,229 cells (249,166 registers), 299,491 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits), the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth`, and for `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=met` |
-| setup slack, slow corner, 384 MHz | no negative slack | +367.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +797.9 ps by static timing with ideal clocks | `make synth` |
-| hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
-| equivalence, synthesized netlist against the RTL | proved | equivalent on this tree's RTL, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 20 minutes beside layout, CI and simulation jobs, at about 15 GB | `make equiv` |
-| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree's RTL (`make synth` above): every control output known in reset and in the 200 cycles after it (`gls_reset`, 4 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 29 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 30 minutes) pass, on a machine shared with layout jobs; a first start of `gls_reset` and `gls_trigger` beside the CI run was stopped by the kernel for memory, and both passed when run again; `gls_readout` was not run | `make gls` (these three entries, with `dv/run.py -j 1 --only`) |
+| cells and area, full size | (reported) | 1,194,718 cells (251,521 registers), 306,631 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the two new fakeram7_256x256 being the local-DAQ buffer; largest array in flops 3,520 bits; `gt_ldq` alone 9,052 cells with 2,176 registers and its two macros; 1,176,229 cells and 249,166 registers before the local-DAQ port | `make synth`, and for `gt_ldq` the synthesis step of `make pnr-unit PNR_UNIT=ldq` |
+| setup slack, slow corner, 384 MHz | no negative slack | +385.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the histogram tag of `gt_bxa`; +757.8 ps by static timing with ideal clocks | `make synth` |
+| hold slack, fast corner, before the clock tree | reported | -19.5 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
+| equivalence, synthesized netlist against the RTL | proved | not proved on this tree: two runs on its full-size netlist ended without an answer (the first within its hour beside CI and simulation jobs, the second after 65 minutes of a two-hour budget, with 31,360 registers of the RTL left without a partner in the netlist); the routed netlists of `gt_ldq` and `gt_csr` are proved equal to their RTL (below), and the full-size netlist of the previous tree was proved equivalent in one job | `make equiv` |
+| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree (`make synth` above): every control output known in reset and in the 200 cycles after it, `ldq_axis_tvalid` and `ldq_axis_tlast` included (`gls_reset`, 2.4 minutes), and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model and every kind copied to the local port, each copy checked word for word, 21 minutes) pass; `lock_from_power_up` (`gls_trigger`) passed on the previous tree's netlist and is listed below for this one; `gls_readout` was not run | `make gls` (these entries, with `dv/run.py -j 1 --only`) |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
+| unit layouts of the local-DAQ RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | `gt_ldq` (11,486 cells, 2 macros, +976.8 ps setup and +67.8 ps hold at WC, +1,397.2 ps and +18.8 ps at BC) and `gt_csr` (188,578 cells, +633.7 ps and +65.3 ps at WC, +1,284.7 ps and +8.3 ps at BC) pass on the RTL of commit 0dd34a0, each in its first attempt, with every net routed, no router DRC violation and the routed netlist equal to its RTL; the other 13 units, whose RTL did not change, were not laid out again | `make pnr-unit PNR_UNIT=ldq`, `make pnr-unit PNR_UNIT=csr` |
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 33 of 33 connections on the layouts above, now with the calibration crossing from registers of `gt_cal` (latest at 236.1 ps at WC), the sums of `gt_met` and the slot broadcast into `gt_evb`; the descriptor with its read-ahead reaches `gt_evb` at 718.0 ps of 781.2 ps at WC; only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 98.9% of branches overall; `gt_ldq` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 209 of 209 hit, the 16 of `gt_ldq` and the 12 of the local-DAQ registers included | `make coverage` |
