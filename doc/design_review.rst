@@ -448,3 +448,33 @@ The plan of the local-DAQ port was reviewed against the requirements, the plan a
      - low
      - Clearing the enable stops new copies from the next header, completes the copy in progress and lets the buffer drain with the valid held. Only after reset with the enable clear is the valid never asserted.
      - ``readout_ldq_enable`` (enable cleared under local backpressure with fragments queued, then set again), ``readout_ldq_disabled``, the proof ``ldq`` (stable data under backpressure)
+
+Review of the transverse-energy landing
+---------------------------------------
+
+The landed tree of the transverse-energy sums was read again. These cases held for it and were fixed before the layout and formal closure of the local-DAQ port, which use the same lint, CI and proof runner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Three hand-written RTL files (the port list of gt_l1b, the calibration settings struct and a derandomizer declaration) differed from the formatter's output, and nothing checked it.
+     - low
+     - The files are formatted, ``make lint`` compares every RTL file with the formatter's output and fails on a difference or a missing formatter, and the register package is generated formatted.
+     - ``make lint``
+   * - A clean-clone CI run took 63 to 84 minutes with its stages one after another, against an aim of half an hour, and the local-DAQ port adds to it.
+     - medium
+     - Every stage runs at once, each job holds a slot of one pool with a slot per processor, and every runner starts its longest jobs first from committed measured times.
+     - ``.ci/run`` on a clean clone (25.6 minutes, stage times in the README)
+   * - The proof ``evb_out`` took 293 to 616 s against the 600 s that the proof runner allows, so a loaded CI machine could fail a landing on it.
+     - medium
+     - The proof is three tasks, and the length bound is proved by k-induction with lemmas instead of PDR. No property was dropped or weakened.
+     - ``evb_out_pop``, ``evb_out_bound``, ``evb_out_length`` and ``evb_out_cover`` in ``make formal``
+   * - With a histogram window ending at bunch 0 and ``CAPTURE_PHASE`` 1 the specification asked for ``BX_OFFSET`` of at least 1 but gave no outcome at 0, no test ran that setting, and the rule of which apply takes the delays named a cycle that neither the design nor the model used.
+     - low
+     - The specification gives the outcome at ``BX_OFFSET`` 0 (the delays act from the next BC0, no crossing mixes old and new delays) and counts an apply in the cycle of the run's last capture, as the design does. The model stages the delays eight cycles after that capture.
+     - ``trigger_hist_apply_phase1_offset1``, ``trigger_hist_apply_phase1_offset0``

@@ -123,12 +123,13 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 ## Known issues
 
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
-- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`).
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (7.2 ps in `gt_srp`, 8.3 ps in `gt_csr`, 8.6 ps in `gt_rin`). The port check of `pnr/ports.py`, now extended to the main-stream tap into `gt_ldq`, its settings from `gt_csr` and its pulses back, was not run on this tree's layouts, because the layouts of the other units were not made again.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - Auto-align delays staged after the apply of the BC0 that follows the run, which happens only for a histogram window that ends within a crossing of BC0, are loaded straight into the active copies, up to nine cycles after that apply. With such a window ending at bunch 0, `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, the capture that ends the run is itself the BC0-tagged crossing, so the delays act an orbit late, from the next BC0, although `HIST_STATUS.APPLIED` and the active copies already show them (`trigger_hist_apply_phase1_offset0`). The specification therefore asks for `BX_OFFSET` of at least 1 at that setting.
 - The readout model and the design count `REJECT_COUNT` and `HEADER_MISMATCH` differently in two overload cases found while the local-DAQ tests were written, whose stimulus was then changed to avoid them. With an orbit of 64, the main output held while 66 L1As arrive 10 crossings apart, released for 68 crossings and then a resync that flushes 69 pending events, the model gives `REJECT_COUNT` 29 and the design 52. The specification now says that every reject decision counts, also that of an event flushed later, as the design does, and the model has not been changed. With L1As 3 crossings apart, so that the front ends fall about 800 crossings behind, and a resync while old packets still arrive, the model gives `HEADER_MISMATCH` 108 on each link and the design 79 or 80. A packet whose word 1 arrives in the strobe cycle of a resync, its word 0 a cycle earlier, counts as a mismatch in the design (24 against the model's 23 on every link), and the specification does not say whether the resync or the match comes first. No test runs these cases.
 - The local-DAQ proof (`ldq`) runs at a buffer of 8 beats, not 1,024, and fixes the free of a truncated copy's spare reservation at the third cycle after its trailer, as the microarchitecture does, where the specification allows any cycle before the second header after it. The rule that a pair released in a header's own decision cycle counts for that header is checked against the design only by the proof and the unit test; a model that released pairs two cycles later still passed `readout_ldq_backpressure_75`. At the ports, `readout_ldq_counter_clear` cannot tell whether a counter clear and a copy in the same cycle leave zero or one, and the checker of `gt_csr` asserts zero.
+- `make equiv` gave no answer on this tree's full-size netlist in two attempts (the second stopped after 65 minutes with 31,360 registers of the RTL without a partner in the netlist). The full-size netlist of the previous tree was proved equivalent, and the routed netlists of the two units that changed, `gt_ldq` and `gt_csr`, are proved equal to their RTL by `make pnr-unit`.
 - Under a machine load of about 15 the deep event-protocol model once went past its 300 s limit (83 s to 208 s when run alone).
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
