@@ -9,6 +9,8 @@ CONTROL_OUTPUTS = [
     "throttle_o",
     "m_axis_tvalid",
     "m_axis_tlast",
+    "ldq_axis_tvalid",
+    "ldq_axis_tlast",
     "pready",
     "pslverr",
     "irq_o",
@@ -33,6 +35,7 @@ async def leaves_reset_known(dut):
     for name in DATA_INPUTS:
         getattr(dut, name).value = 0
     dut.m_axis_tready.value = 1
+    dut.ldq_axis_tready.value = 1
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, 2604, unit="ps").start())
 
@@ -43,9 +46,11 @@ async def leaves_reset_known(dut):
     assert not unknown, f"unknown in reset: {unknown}"
     assert int(dut.pready.value) == 0, "pready asserted in reset"
     assert int(dut.m_axis_tvalid.value) == 0, "tvalid asserted in reset"
+    assert int(dut.ldq_axis_tvalid.value) == 0, "local-DAQ tvalid asserted in reset"
 
     dut.rst_n.value = 1
     for cycle in range(CHECK_CYCLES):
         await FallingEdge(dut.clk)
         unknown = unknown_outputs(dut)
         assert not unknown, f"unknown {cycle} cycles after reset: {unknown}"
+        assert int(dut.ldq_axis_tvalid.value) == 0, f"local-DAQ tvalid {cycle} cycles after reset"
