@@ -162,7 +162,7 @@ equiv: $(SYN_DIR)/gt_top.v
 
 # layout of unit tops, one at a time, outside CI: synthesis, the stock flow to a routed
 # design, the report check and the equivalence of the routed netlist (doc/layout.rst)
-PNR_UNITS ?= tcd lrx tet ttx rin srp clu cal l1b csr evb bxa tpg met
+PNR_UNITS ?= tcd lrx tet ttx rin srp clu cal l1b csr evb bxa tpg met ldq
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_SETTINGS ?=

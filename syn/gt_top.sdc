@@ -53,6 +53,14 @@ switch -- [current_design] {
     set launch_latency 130
     set unit_inputs {csr_tpg_cfg bxa_tpg_aligned bxa_tpg_valid}
   }
+  gt_ldq {
+    # No launching latency. The inputs from other units are the main stream, which leaves
+    # output registers of gt_evb, and the settings and write strobe of gt_csr, about 160 bits
+    # that go straight into registers of a small unit whose short tree the hold repair covers
+    # at the chip figures. A receiver that assumes only the chip's 50 ps asks no sender to
+    # hold its outputs, and the port check compares the senders' layouts with that figure.
+    set unit_inputs {}
+  }
   default {
     set unit_inputs {}
   }
