@@ -53,7 +53,7 @@ build_ready = $(and $(shell find rtl -name '$(call build_top,$(1)).sv'),$(1))
 BUILDS := $(foreach b,$(LINT_FILELISTS),$(call build_ready,$(b)))
 SKIPPED := $(filter-out $(BUILDS),$(LINT_FILELISTS))
 
-.PHONY: all lint lint-format test coverage coverage-report elab formal mutants mutant-proofs model regs synth gls equiv pnr pnr-unit clean
+.PHONY: all lint lint-format test coverage coverage-report elab formal mutants mutant-proofs model regs synth gls equiv pnr pnr-unit pnr-ports clean
 all: lint test elab
 
 # every RTL file, the generated register package included, must equal the formatter's output
@@ -171,6 +171,13 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; done; \
 	python3 pnr/check.py --equiv $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; \
 	python3 pnr/ports.py --sta "$(PNR_EXE)" --flow-home $(FLOW_HOME) $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; exit $$status
+
+# the port check alone on the layouts of PNR_UNITS already in the build folder, with the inputs
+# of PORTS_RECEIVERS checked (every unit's if empty) and the other layouts as senders only
+PORTS_RECEIVERS ?=
+pnr-ports:
+	python3 pnr/ports.py --sta "$(PNR_EXE)" --flow-home $(FLOW_HOME) \
+	  $(if $(PORTS_RECEIVERS),--receivers "$(PORTS_RECEIVERS)") $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
 PNR_TOP = gt_$(PNR_UNIT)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)

@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
 """Unit inputs against the outputs of other units that drive them, one row per connection.
 
-For every input of a unit top that states a launching latency and that another unit drives, the
-driving output is found in gt_top, and its arrival is timed in that unit's own routed layout. An
-input that the SDC leaves at the chip figures is checked against those figures.
+For every input of a unit top that states a launching latency and that another unit drives, and
+for the inputs that CHECKED_INPUTS names in units that state none, the driving output is found
+in gt_top, and its arrival is timed in that unit's own routed layout. An input that the SDC
+leaves at the chip figures is checked against those figures.
 A path that reaches the output from an input of that unit adds to the arrival of the output
 that drives the input, timed in its own layout in turn. The earliest arrival at BC must not be
 before the minimum input delay that the receiving layout was timed with, and the latest at WC
-not after its maximum input delay. Fails on a missing layout, report or section, a line it
-cannot read, a driver it cannot find, a path through more than one unit, and a margin below
-zero.
+not after its maximum input delay. The chip ports of the units in CHIP_PORT_UNITS are checked
+against the block's port delays: an input must have been timed with them, and an output must
+meet them in the unit's layout. Fails on a missing layout, report or section, a line it cannot
+read, a driver it cannot find, a path through more than one unit, and a margin below zero.
 """
 
 import argparse
@@ -27,6 +29,16 @@ RTL = PNR_SCRIPTS.parent / "rtl"
 TOLERANCE = 0.05
 END_LINE = re.compile(r"(\S+) \(output\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) "
                       r"\((?:MET|VIOLATED)\)")
+
+# inputs followed in units that state no launching latency, all that another unit drives where
+# no port is named
+CHECKED_INPUTS = {
+    "ldq": None,
+    "csr": ("ldq_csr_fill", "ldq_csr_copied", "ldq_csr_dropped"),
+}
+
+# units whose chip ports are checked against the block's port delays
+CHIP_PORT_UNITS = ("ldq",)
 
 
 def strip_comments(text):
@@ -116,15 +128,40 @@ def input_delays(folder):
     return result
 
 
+def chip_max_delay(sdc):
+    """Maximum port delay of the chip ports, as the SDC of the run states it."""
+    text = read(sdc)
+    period = re.search(r"^set clock_period ([\d.]+)$", text, re.MULTILINE)
+    share = re.search(r"^set io_max \[expr \{([\d.]+) \* \$clock_period\}\]$", text, re.MULTILINE)
+    if not period or not share:
+        raise ReportError(f"no clock_period or io_max in {sdc}")
+    return float(share.group(1)) * float(period.group(1))
+
+
 def launched_inputs(folder):
     """Inputs of a unit that states a launching latency, with their delays: those that the SDC
-    gives that latency, and those that it leaves at the chip figures."""
+    gives that latency, and those that it leaves at the chip figures. In a unit of
+    CHECKED_INPUTS that states none, its inputs at the chip figures."""
     top = f"gt_{folder.name}"
     io_min, launch = stated_launch(layout_results(folder) / "1_2_yosys.sdc", top)
-    if launch == 0:
+    if launch == 0 and folder.name not in CHECKED_INPUTS:
         return {}, {}
+    delays = input_delays(folder)
+    if launch == 0:
+        named = CHECKED_INPUTS[folder.name]
+        chip = {}
+        for port in named or delays:
+            if port not in delays:
+                raise ReportError(f"{top} has no input {port}")
+            earliest, latest, bits = delays[port]
+            if abs(earliest - io_min) > TOLERANCE:
+                raise ReportError(f"{top}.{port} has a minimum input delay of {earliest} ps, not "
+                                  f"the chip figure")
+            chip[port] = (earliest, latest, bits)
+        chip.pop("rst_n", None)
+        return {}, chip
     launched, chip = {}, {}
-    for port, (earliest, latest, bits) in input_delays(folder).items():
+    for port, (earliest, latest, bits) in delays.items():
         if abs(earliest - (io_min + launch)) <= TOLERANCE:
             launched[port] = (earliest, latest, bits)
         elif abs(earliest - io_min) <= TOLERANCE:
@@ -149,6 +186,11 @@ def macro_names():
 
 def end_arrivals(lines):
     return {match.group(1): float(match.group(3))
+            for match in (END_LINE.fullmatch(line.strip()) for line in lines) if match}
+
+
+def end_required(lines):
+    return {match.group(1): float(match.group(2))
             for match in (END_LINE.fullmatch(line.strip()) for line in lines) if match}
 
 
@@ -203,6 +245,9 @@ def output_arrivals(timer, flow_home, folder, names, report):
                 raise ReportError(f"no timed path to gt_{folder.name}.{name} at {corner}")
             pick = min if delay == "min" else max
             measured[corner] = pick(timed.values())
+            # the time an output must keep to at a chip port, from its output delays
+            required = end_required(section(found, f"{name} {corner} {delay}", report))
+            measured[f"{corner} required"] = (max if delay == "min" else min)(required.values())
             measured[f"{corner} start"] = path_start(
                 section(found, f"{name} {corner} {delay} path", report), f"{name} at {corner}")
         arrivals[(folder.name, name)] = measured
@@ -253,6 +298,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sta", required=True, help="static timing program that reads the layout")
     parser.add_argument("--flow-home", required=True)
+    parser.add_argument("--receivers", default="",
+                        help="units whose inputs are checked, every layout given if empty; the "
+                             "other layouts only time the outputs that drive them")
     parser.add_argument("folders", type=Path, nargs="+")
     args = parser.parse_args()
     if not args.sta:
@@ -261,37 +309,58 @@ def main():
 
     failures = []
     units = {folder.name: folder for folder in args.folders}
+    receivers = args.receivers.replace(",", " ").split() or list(units)
+    for name in receivers:
+        if name not in units:
+            failures.append(f"{name}: not laid out in this run, so its inputs are not checked")
     try:
         instances = top_instances()
     except ReportError as error:
         print(f"FAIL {error}")
         sys.exit(1)
 
-    # launched inputs and the unit outputs that drive them
-    connections = []
-    for folder in args.folders:
-        receiver = f"gt_{folder.name}"
+    # launched inputs and the unit outputs that drive them, and the chip ports
+    connections, chip_inputs, chip_outputs = [], [], []
+    for name in receivers:
+        folder = units.get(name)
+        if folder is None:
+            continue
+        receiver = f"gt_{name}"
         try:
             launched, chip = launched_inputs(folder)
+            if name in CHIP_PORT_UNITS:
+                io_max = chip_max_delay(layout_results(folder) / "1_2_yosys.sdc")
+                for port, (earliest, latest, bits) in sorted(input_delays(folder).items()):
+                    if port != "rst_n" and driver(receiver, port, instances) is None:
+                        chip_inputs.append((name, port, bits, earliest, latest, io_max))
+                for module, wiring in instances:
+                    if module != receiver:
+                        continue
+                    for port, signal in sorted(wiring.items()):
+                        if (module_ports(receiver).get(port) == "output"
+                                and module_ports("gt_top").get(signal) == "output"):
+                            chip_outputs.append((name, port, signal))
             for port, (earliest, latest, bits) in sorted({**launched, **chip}.items()):
                 source = driver(receiver, port, instances)
                 if source is None:
                     if port in launched:
-                        print(f"{folder.name}.{port} comes from a chip input and keeps the chip "
+                        print(f"{name}.{port} comes from a chip input and keeps the chip "
                               f"figures")
                     continue
-                connections.append((source[0][3:], source[1], folder.name, port, bits, earliest,
+                connections.append((source[0][3:], source[1], name, port, bits, earliest,
                                     latest))
         except ReportError as error:
-            failures.append(f"{folder.name}: {error}")
-    if not connections and not failures:
+            failures.append(f"{name}: {error}")
+    if not connections and not chip_outputs and not failures:
         print("no unit top with a launching latency among the layouts")
         sys.exit(0)
 
-    # the driving outputs, then the outputs that reach them through a unit
+    # the driving outputs and the chip outputs, then the outputs that reach them through a unit
     requests = {}
     for sender, output, *_ in connections:
         requests.setdefault(sender, set()).add(output)
+    for unit, port, _ in chip_outputs:
+        requests.setdefault(unit, set()).add(port)
     measured = {}
     measure(requests, units, args.sta, args.flow_home, measured, failures, "ports.rpt")
     upstream = {}
@@ -337,6 +406,41 @@ def main():
             side = "before" if what == "earliest" else "after"
             failures.append(f"{link}: {what} arrival {value:.1f} ps at {corner}, {-margin:.1f} ps "
                             f"{side} the {stated:.1f} ps assumed, {detail}")
+
+    # chip ports against the block's port delays
+    if chip_inputs or chip_outputs:
+        print()
+        print(f"{'unit':7s} {'port':20s} {'chip port':20s} {'bits':>5s} {'min':>7s} "
+              f"{'BC early':>8s} {'margin':>7s} {'max':>7s} {'WC late':>7s} {'margin':>7s}")
+    for unit, port, bits, earliest, latest, io_max in chip_inputs:
+        signal = next(wiring[port] for module, wiring in instances if module == f"gt_{unit}")
+        print(f"{unit:7s} {port:20s} {signal:20s} {bits:5d} {earliest:7.1f} {'':8s} {'':7s} "
+              f"{latest:7.1f}  chip input")
+        if abs(latest - io_max) > TOLERANCE:
+            failures.append(f"chip input {signal} into gt_{unit}.{port}: maximum delay "
+                            f"{latest:.1f} ps, not the chip figure of {io_max:.1f} ps")
+    for unit, port, signal in chip_outputs:
+        if (unit, port) not in measured:
+            continue
+        link = f"gt_{unit}.{port} to chip output {signal}"
+        try:
+            (first, first_from), (last, last_from) = combined(unit, port, measured, instances,
+                                                              units)
+        except ReportError as error:
+            failures.append(f"{link}: {error}")
+            continue
+        arrival = measured[(unit, port)]
+        early_margin = first - arrival["BC required"]
+        late_margin = arrival["WC required"] - last
+        through = ", ".join(f"{source} at {corner}"
+                            for corner, source in (("BC", first_from), ("WC", last_from)) if source)
+        print(f"{unit:7s} {port:20s} {signal:20s} {arrival['bits']:5d} "
+              f"{arrival['BC required']:7.1f} {first:8.1f} {early_margin:7.1f} "
+              f"{arrival['WC required']:7.1f} {last:7.1f} {late_margin:7.1f}  {through}")
+        if early_margin < 0 or late_margin < 0:
+            failures.append(f"{link}: earliest {first:.1f} ps at BC, latest {last:.1f} ps at WC, "
+                            f"outside {arrival['BC required']:.1f} to "
+                            f"{arrival['WC required']:.1f} ps")
     for failure in failures:
         print(f"FAIL {failure}")
     sys.exit(1 if failures else 0)
