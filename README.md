@@ -104,7 +104,7 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | setup slack, slow corner, 384 MHz | no negative slack | +385.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the histogram tag of `gt_bxa`; +757.8 ps by static timing with ideal clocks | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.5 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
 | equivalence, synthesized netlist against the RTL | proved | not proved on this tree: two runs on its full-size netlist ended without an answer (the first within its hour beside CI and simulation jobs, the second after 65 minutes of a two-hour budget, with 31,360 registers of the RTL left without a partner in the netlist); the routed netlists of `gt_ldq` and `gt_csr` are proved equal to their RTL (below), and the full-size netlist of the previous tree was proved equivalent in one job | `make equiv` |
-| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree (`make synth` above): every control output known in reset and in the 200 cycles after it, `ldq_axis_tvalid` and `ldq_axis_tlast` included (`gls_reset`, 2.4 minutes), and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model and every kind copied to the local port, each copy checked word for word, 21 minutes) pass; `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 12 minutes) pass, on a machine shared with layout jobs; `gls_readout` was not run | `make gls` (these entries, with `dv/run.py -j 1 --only`) |
+| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree (`make synth` above): every control output known in reset and in the 200 cycles after it, `ldq_axis_tvalid` and `ldq_axis_tlast` included (`gls_reset`, 2.4 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 12 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model and every kind copied to the local port, each copy checked word for word, 21 minutes) pass, one at a time on a machine shared with layout jobs; `gls_readout` was not run | `make gls` (these entries, with `dv/run.py -j 1 --only`) |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
