@@ -82,6 +82,25 @@ if {[current_design] eq "gt_evb"} {
   }]
 }
 
+# The main stream leaves output registers of gt_evb at the end of its clock tree, 368 to 376 ps
+# at WC, and reached the taps of gt_ldq and of the spy buffer in gt_csr at up to 817.3 ps in
+# the layout of the local-DAQ RTL, past the 30 percent of the period that a chip port has. Both
+# taps take it straight into registers, so they get 35 percent (911.4 ps).
+switch -- [current_design] {
+  gt_ldq {
+    set tap_inputs {axis_ldq_tdata axis_ldq_tlast axis_ldq_tvalid}
+  }
+  gt_csr {
+    set tap_inputs {axis_csr_tdata axis_csr_tlast axis_csr_tvalid}
+  }
+  default {
+    set tap_inputs {}
+  }
+}
+if {[llength $tap_inputs] > 0} {
+  set_input_delay -max [expr {0.35 * $clock_period}] -clock clk [get_ports $tap_inputs]
+}
+
 # The outputs that drive the inputs above must change no earlier than the receiver assumes,
 # because the sending unit's own clock tree is shorter than the stated latency. A negative
 # minimum output delay makes the sender's hold repair delay them. The hold uncertainty is
