@@ -34,7 +34,8 @@ END_LINE = re.compile(r"(\S+) \(output\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) 
 # no port is named
 CHECKED_INPUTS = {
     "ldq": None,
-    "csr": ("ldq_csr_fill", "ldq_csr_copied", "ldq_csr_dropped"),
+    "csr": ("axis_csr_tdata", "axis_csr_tlast", "axis_csr_tvalid", "ldq_csr_fill", "ldq_csr_copied",
+            "ldq_csr_dropped"),
 }
 
 # units whose chip ports are checked against the block's port delays
