@@ -108,8 +108,9 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| unit layouts of the local-DAQ RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | `gt_ldq` (11,486 cells, 2 macros, +976.8 ps setup and +67.8 ps hold at WC, +1,397.2 ps and +18.8 ps at BC) and `gt_csr` (188,578 cells, +633.7 ps and +65.3 ps at WC, +1,284.7 ps and +8.3 ps at BC) pass on the RTL of commit 0dd34a0, each in its first attempt, with every net routed, no router DRC violation and the routed netlist equal to its RTL; the other 13 units, whose RTL did not change, were not laid out again | `make pnr-unit PNR_UNIT=ldq`, `make pnr-unit PNR_UNIT=csr` |
+| unit layouts of the local-DAQ RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | `gt_ldq` (11,501 cells, 2 macros, +991.7 ps setup and +67.8 ps hold at WC, +1,405.9 ps and +19.3 ps at BC) and `gt_csr` (188,250 cells, +582.9 ps and +65.5 ps at WC, +1,193.9 ps and +5.1 ps at BC) pass on the RTL of commit 0dd34a0 with the SDC of commit 5f6c3aa, every net routed, no router DRC violation and each routed netlist equal to its RTL; their first layouts, with the chip figure on the main-stream tap, passed as well but failed the port check below; `gt_evb` was laid out again for that check (unchanged RTL, 298,705 cells, passes); the other 12 units were not laid out again | `make pnr-unit PNR_UNIT=ldq`, `make pnr-unit PNR_UNIT=csr` |
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 33 of 33 connections on the layouts above, now with the calibration crossing from registers of `gt_cal` (latest at 236.1 ps at WC), the sums of `gt_met` and the slot broadcast into `gt_evb`; the descriptor with its read-ahead reaches `gt_evb` at 718.0 ps of 781.2 ps at WC; only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
+| outputs of the sending units against the receivers' port delays, local-DAQ connections | every connection within the delays its receiver assumes | 11 of 11 connections into `gt_ldq` and `gt_csr` on the layouts above (the main stream of `gt_evb` into both taps, the settings and write strobe of `gt_csr` into `gt_ldq`, the fill and pulses of `gt_ldq` into `gt_csr`) and the new chip port; in the first attempt the main stream reached both taps at up to 817.3 ps at WC against the 781.2 ps of a chip port, and the taps, which register it at once, now get 35 percent of the period (911.4 ps, reason in the SDC); the other connections were not checked again on this tree | `make pnr-ports PNR_UNITS='ldq csr evb' PORTS_RECEIVERS='ldq csr'` |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines and 98.9% of branches overall; `gt_ldq` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 209 of 209 hit, the 16 of `gt_ldq` and the 12 of the local-DAQ registers included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
@@ -123,7 +124,7 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 ## Known issues
 
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
-- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (7.2 ps in `gt_srp`, 8.3 ps in `gt_csr`, 8.6 ps in `gt_rin`). The port check of `pnr/ports.py`, now extended to the main-stream tap into `gt_ldq`, its settings from `gt_csr` and its pulses back, was not run on this tree's layouts, because the layouts of the other units were not made again.
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's layouts covers only the inputs of `gt_ldq` and `gt_csr`, because the other units were not laid out again.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - Auto-align delays staged after the apply of the BC0 that follows the run, which happens only for a histogram window that ends within a crossing of BC0, are loaded straight into the active copies, up to nine cycles after that apply. With such a window ending at bunch 0, `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, the capture that ends the run is itself the BC0-tagged crossing, so the delays act an orbit late, from the next BC0, although `HIST_STATUS.APPLIED` and the active copies already show them (`trigger_hist_apply_phase1_offset0`). The specification therefore asks for `BX_OFFSET` of at least 1 at that setting.
