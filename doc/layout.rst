@@ -2221,6 +2221,72 @@ The port check on these fourteen layouts passes for all 33 connections that it n
 
 ``gt_met`` takes 24,771 cells after layout, from 15,593 in its own synthesis, with 61.5 ps of hold slack at WC and 19.0 ps at BC. The least hold margins at BC are now 5.1 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.6 ps in ``gt_rin``.
 
+Layout of the local-DAQ RTL
+---------------------------
+
+The local-DAQ port adds ``gt_ldq`` and changes ``gt_csr``. Both were laid out on the RTL of commit 0dd34a0 with ``make pnr-unit``, on three threads beside simulation and equivalence jobs. The first layouts, with the chip figures on every input of ``gt_ldq``, passed every check of ``pnr/check.py``, but the port check then found the main stream of ``gt_evb`` reaching the taps of ``gt_ldq`` and of the spy buffer in ``gt_csr`` at up to 817.3 ps at WC, past the 781.2 ps of a chip port. The stream leaves output registers at the end of the clock tree of ``gt_evb`` (368 to 376 ps at WC), and both taps take it straight into registers, so the SDC gives those inputs 35 percent of the period (911.4 ps). The rows below are the second layouts, with that SDC (commit 5f6c3aa). ``gt_evb`` was laid out again on unchanged RTL only to give the port check its outputs, and the other twelve units were not laid out again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 8 7 7 7 7 5 6 6 9
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - ``gt_ldq``
+     - 11,501
+     - 2
+     - 7,147
+     - 52
+     - 991.7
+     - 67.8
+     - 1405.9
+     - 19.3
+     - 0
+     - yes
+     - 0.7
+     - equivalent
+   * - ``gt_csr``
+     - 188,250
+     - 2
+     - 30,223
+     - 58
+     - 582.9
+     - 65.5
+     - 1193.9
+     - 5.1
+     - 0
+     - yes
+     - 4.4
+     - equivalent
+   * - ``gt_evb``
+     - 298,705
+     - 8
+     - 58,108
+     - 78
+     - 599.1
+     - 106.3
+     - 952.0
+     - 48.4
+     - 0
+     - yes
+     - 7.4
+     - equivalent
+
+In the first layouts ``gt_ldq`` had 11,486 cells with 976.8 ps and 67.8 ps at WC and 1397.2 ps and 18.8 ps at BC, and ``gt_csr`` 188,578 cells with 633.7 ps and 65.3 ps at WC and 1284.7 ps and 8.3 ps at BC.
+
+The port check (``make pnr-ports PNR_UNITS='ldq csr evb' PORTS_RECEIVERS='ldq csr'``) now also follows the main stream into both taps, the settings and write strobe of ``gt_csr`` into ``gt_ldq``, the fill and the counter pulses of ``gt_ldq`` into ``gt_csr`` and the local-DAQ chip port. On the second layouts all 11 connections into ``gt_ldq`` and ``gt_csr`` pass. The least margins are 94.1 ps late at WC on the main stream's data into both taps and 88.3 ps early at BC on the drop pulse. The connections into the other units were not checked again on this tree.
+
 Not run
 -------
 
