@@ -300,8 +300,9 @@ def main():
     parser.add_argument("--sta", required=True, help="static timing program that reads the layout")
     parser.add_argument("--flow-home", required=True)
     parser.add_argument("--receivers", default="",
-                        help="units whose inputs are checked, every layout given if empty; the "
-                             "other layouts only time the outputs that drive them")
+                        help="units whose inputs are checked, or unit.input for one input, every "
+                             "layout given if empty; the other layouts only time the outputs "
+                             "that drive them")
     parser.add_argument("folders", type=Path, nargs="+")
     args = parser.parse_args()
     if not args.sta:
@@ -310,7 +311,13 @@ def main():
 
     failures = []
     units = {folder.name: folder for folder in args.folders}
-    receivers = args.receivers.replace(",", " ").split() or list(units)
+    receivers = {}
+    for entry in args.receivers.replace(",", " ").split() or list(units):
+        name, _, port = entry.partition(".")
+        if port:
+            receivers.setdefault(name, set()).add(port)
+        else:
+            receivers[name] = None
     for name in receivers:
         if name not in units:
             failures.append(f"{name}: not laid out in this run, so its inputs are not checked")
@@ -329,7 +336,14 @@ def main():
         receiver = f"gt_{name}"
         try:
             launched, chip = launched_inputs(folder)
-            if name in CHIP_PORT_UNITS:
+            chosen = receivers[name]
+            if chosen is not None:
+                missing = chosen - set(launched) - set(chip)
+                if missing:
+                    raise ReportError(f"{', '.join(sorted(missing))} not among the checked inputs")
+                launched = {port: delays for port, delays in launched.items() if port in chosen}
+                chip = {port: delays for port, delays in chip.items() if port in chosen}
+            if name in CHIP_PORT_UNITS and chosen is None:
                 io_max = chip_max_delay(layout_results(folder) / "1_2_yosys.sdc")
                 for port, (earliest, latest, bits) in sorted(input_delays(folder).items()):
                     if port != "rst_n" and driver(receiver, port, instances) is None:
