@@ -121,3 +121,66 @@ TESTS += [
     top("readout_back_to_back_empty", "test_back_to_back", public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="empty_run")),
 ]
+
+# local-DAQ port: the model against hand-worked cases
+TESTS += [
+    dict(name="readout_ldq_model", toplevel="gt_model_tb", filelists=["dv/tb/gt_model_tb.f"],
+         module="test_ldq_model", env=ENV, timeout=300),
+]
+
+# local-DAQ port at the top level, one entry per case; the calibration bench gives the calibration events
+LDQ_ENV = dict(ENV, PYTHONPATH=os.pathsep.join((PYTHONPATH, str(DV / "tests" / "calibration"))))
+LDQ_CASES = dict(
+    disabled=("disabled_at_reset", [1]),
+    every_kind=("every_kind_no_backpressure", [1, 2]),
+    prescale=("prescale_mixed_kinds", [1]),
+    cal_alone=("calibration_bit_alone", [1]),
+    fill=("stopped_until_full", [1, 2]),
+    room=("exact_room", [1]),
+    largest=("largest_fragment", [1]),
+    cal_full=("calibration_unsuppressed", [1]),
+    backpressure_25=("local_backpressure_25", [1, 2]),
+    backpressure_75=("local_backpressure_75", [1, 2]),
+    streaming=("one_word_per_cycle", [1, 2]),
+)
+TESTS += [
+    top(f"readout_ldq_{case}", "test_ldq_port", seeds=seeds, public=["gt_readout_tb"],
+        env=dict(LDQ_ENV, COCOTB_TEST_FILTER=test))
+    for case, (test, seeds) in LDQ_CASES.items()
+]
+
+# local-DAQ port: resyncs that cut a copy, and the resync target with the port enabled
+TESTS += [
+    top("readout_ldq_resync_copy", "test_ldq_resync", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="truncated_copy")),
+    top("readout_ldq_resync_target", "test_ldq_resync", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="recovery_unchanged")),
+]
+# local-DAQ port: LDQ_CFG written around a header, and the enable cleared with copies queued
+TESTS += [
+    top("readout_ldq_cfg_write", "test_ldq_settings", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="write_around_header")),
+    top("readout_ldq_enable", "test_ldq_settings", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="enable_cleared_queued")),
+]
+# local-DAQ port: reset with the port busy and an access in the first cycle after it
+TESTS += [
+    top("readout_ldq_reset", "test_ldq_reset", two_state="gt_top", public=["gt_readout_tb"]),
+]
+# the throughput cases without the local port and with every kind selected, short in the default set and long
+# when named
+LOCAL_THROUGHPUT = dict(target="local_every_kind", off="local_unsuppressed", stopped="local_stopped")
+TESTS += [
+    top(f"readout_throughput_ldq_{case}", "test_throughput", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in LOCAL_THROUGHPUT.items()
+]
+TESTS += [] if not os.environ.get("READOUT_LONG") else [
+    top(f"readout_throughput_long_ldq_{case}", "test_throughput", timeout=10800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test, READOUT_THROUGHPUT_CROSSINGS="24000"))
+    for case, test in LOCAL_THROUGHPUT.items()
+]
+# local-DAQ registers: LDQ_CFG active copy and upsets, status, counters and the drop interrupt
+TESTS += [
+    top("readout_ldq_registers", "test_ldq_registers", public=["gt_readout_tb"]),
+]
