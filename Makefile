@@ -149,12 +149,12 @@ $(SYN_DIR)/gt_top.v:
 	$(MAKE) synth
 
 # the synthesized netlist under the simulator: reset from X and one short test of each path,
-# one at a time because each takes about 8 GB
+# one at a time because each takes about 8 GB; ONLY=name[,name] runs only those
 gls: $(SYN_DIR)/gt_top.v
 	mkdir -p $(BUILD)/gls
 	{ echo $(abspath $(SYN_DIR)/gt_top.v); ls $(CELL_MODELS)/asap7sc7p5t_*_RVT_*.v; \
 	  echo $(CELL_MODELS)/empty.v; ls $(abspath rtl/macros)/*.sv; } > $(BUILD)/gls/netlist.f
-	python3 dv/run.py -j 1 --only 'gls_*'
+	python3 dv/run.py -j 1 --only '$(or $(ONLY),gls_*)'
 
 # equivalence of the synthesized netlist and the RTL
 equiv: $(SYN_DIR)/gt_top.v
