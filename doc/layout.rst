@@ -1,7 +1,7 @@
 Layout
 ======
 
-The block is laid out unit by unit in ASAP7, because the whole design, with its 32 link receivers and 32 readout inputs, is about 930,000 cells after synthesis. Every unit top goes through the same synthesis script as ``make synth``, then the stock OpenROAD-flow-scripts for ASAP7 from floorplan to final GDS with the router, under one configuration (``pnr/config.mk``) and one SDC (``syn/gt_top.sdc``). The SDC constrains every port of any top with ``all_inputs`` and ``all_outputs``, so a unit is timed at 384 MHz with the same separate minimum (50 ps) and maximum (30 percent of the period) port delays as the block. The exceptions are the minimum delay of the ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` inputs that other units drive, which counts from a stated clock latency, the matching minimum delay of the outputs that drive them, and the maximum delay of five ``gt_evb`` inputs that come through logic of another unit (see `Port delays of the unit tops`_). The commands of each tool are in ``tools/tools.mk`` and ``tools/README.rst``.
+The block is laid out unit by unit in ASAP7, because the whole design, with its 32 link receivers and 32 readout inputs, is about 930,000 cells after synthesis. Every unit top goes through the same synthesis script as ``make synth``, then the stock OpenROAD-flow-scripts for ASAP7 from floorplan to final GDS with the router, under one configuration (``pnr/config.mk``) and one SDC (``syn/gt_top.sdc``). The SDC constrains every port of any top with ``all_inputs`` and ``all_outputs``, so a unit is timed at 384 MHz with the same separate minimum (50 ps) and maximum (30 percent of the period) port delays as the block. The exceptions are the minimum delay of the ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` inputs that other units drive, which counts from a stated clock latency, the matching minimum delay of the outputs that drive them, the maximum delay of five ``gt_evb`` inputs that come through logic of another unit, and the maximum delay of the main-stream taps of ``gt_ldq`` and ``gt_csr`` (see `Port delays of the unit tops`_). The commands of each tool are in ``tools/tools.mk`` and ``tools/README.rst``.
 
 What make pnr runs
 ------------------
@@ -26,7 +26,7 @@ A missing report, section or figure, a line that cannot be read and a check that
 Units
 -----
 
-Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units, and for ``gt_cal`` and ``gt_met`` that of their own synthesis. All fourteen fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
+Every unit type is synthesized alone, and the cell counts below are those of the run in the results table, or for ``gt_clu``, ``gt_ttx``, ``gt_l1b`` and ``gt_evb`` those of the run of the cluster finder units, for ``gt_cal`` and ``gt_met`` that of their own synthesis, and for ``gt_ldq`` and ``gt_csr`` that of the local-DAQ RTL. All fifteen fit the time and the memory of the machine, so all are laid out. ``gt_lrx`` and ``gt_rin`` have 32 identical instances in the block and are laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -56,6 +56,10 @@ Every unit type is synthesized alone, and the cell counts below are those of the
      - 4,828
      -
      - output lanes with CRC-16
+   * - gt_ldq
+     - 9,052
+     - 2
+     - local-DAQ selection, admission, pair writer and reader, with the two buffer macros
    * - gt_met
      - 15,593
      -
@@ -77,7 +81,7 @@ Every unit type is synthesized alone, and the cell counts below are those of the
      - 20
      - latency buffer with the candidate column and L1A FIFO, the unit with the most macros
    * - gt_csr
-     - 100,656
+     - 141,359
      - 2
      - registers, counters and scrub, with the spy buffer macros
    * - gt_evb
@@ -185,6 +189,10 @@ SDC port delays have no corner. The router times separate constraints per corner
 The clock tree step looks at the data paths, so the tree changes with the constraints even on the same netlist and placement. The earliest register clock of ``gt_evb`` at BC was 173 ps with the block's port delays and 129 ps with 140 ps stated, and that of ``gt_l1b`` was 84 ps and 76 ps with 80 ps stated. Each figure is therefore set below every earliest clock measured, and ``pnr/check.py`` compares it with the layout of each run. The flow gives the same layout for the same inputs. ``gt_l1b`` and ``gt_evb`` came out of the full run exactly as in their last trials, and ``gt_l1b`` had been laid out twice alike before.
 
 After ``pnr/check.py``, ``make pnr`` runs ``pnr/ports.py``, which checks the launching latency from the sending side. For each input that has it, the script finds the driving unit output in ``gt_top`` and times that output in the sending unit's own routed layout with ``pnr/ports.tcl``, from the final netlist, the extracted parasitics and the propagated clock, as the sign-off report does. The earliest arrival at BC, counted from the ideal clock edge, must be no earlier than the minimum input delay of the receiving layout (the launching latency plus 50 ps, which is 200 ps into ``gt_l1b``, 160 ps into ``gt_evb`` and 230 ps into ``gt_tpg``). The latest arrival at WC must be no later than its maximum input delay of 781.2 ps. An input of these three units that another unit drives but that keeps the chip figures (the calibration crossing into ``gt_l1b`` and the slot broadcast into ``gt_evb``) is checked in the same way against 50 ps and 781.2 ps. Where the output is also reached from an input of its own unit, the delay through the unit is added to the arrival of the output that drives that input, timed in its own layout, and the sum is compared in the same way. Any bit of the driving output is paired with any bit of the path through, which can only widen the range. A path through two units, a sending unit that was not laid out in the same run and a missing report all fail the check. A unit layout leaves its outputs unloaded and its inputs without a transition time, and the wires between units are not counted. ``gt_rin`` is laid out once, with ``LINK_INDEX`` 0, for all 32 instances.
+
+``gt_ldq`` and ``gt_csr`` state no launching latency, but the check also follows the inputs that the table ``CHECKED_INPUTS`` of ``pnr/ports.py`` names: every input of ``gt_ldq`` that another unit drives (the main stream of ``gt_evb`` and the settings and write strobe of ``gt_csr``), and the taps of the main stream and the local-DAQ fill and pulses into ``gt_csr``. ``gt_ldq`` is small and its inputs from other units go straight into registers, so its hold repair covers its own tree and the senders keep their outputs as they are. The main stream leaves output registers of ``gt_evb`` late in its tree, and both taps therefore take a maximum delay of 35 percent of the period (911.4 ps) in place of 30, which the SDC explains. The chip ports of ``gt_ldq`` (the local-DAQ stream and ``m_axis_tready``, which it shares with ``gt_evb``) are checked against the block's port delays: an input must have been timed with 50 ps and 781.2 ps, and an output must arrive within the window that its output delays leave in the unit's own layout.
+
+``make pnr-ports`` runs the check alone on the layouts of ``PNR_UNITS`` that are already in the build folder. ``PORTS_RECEIVERS`` names the units whose inputs are checked, or single inputs as ``unit.input``, and the other layouts then only time the outputs that drive them, so a unit laid out again can be checked against the latest layouts of its neighbours without a full run.
 
 The check was added while a full ``make pnr`` run of all twelve units on commit 1068b77 was under way, so it was run on that run's layouts after the run had ended, with the command that ``make pnr`` now uses. Every unit passed ``pnr/check.py`` in that run. The check fails for 21 of the 28 connections, 18 of them on the early side and 4 on the late side (``rin_evb_meta`` on both). Margins are negative where the check fails. Where a path through the sending unit sets an arrival, the last column names the output that starts it and the corner.
 
@@ -2220,6 +2228,271 @@ The port check on these fourteen layouts passes for all 33 connections that it n
      - equivalent
 
 ``gt_met`` takes 24,771 cells after layout, from 15,593 in its own synthesis, with 61.5 ps of hold slack at WC and 19.0 ps at BC. The least hold margins at BC are now 5.1 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.6 ps in ``gt_rin``.
+
+Layout of the local-DAQ RTL
+---------------------------
+
+``gt_ldq`` and ``gt_csr`` were laid out on the RTL of commit 0dd34a0, which adds the local-DAQ unit and its registers, with ``make pnr-unit`` on three threads (``PNR_CORES=3``), on a machine shared with simulation and equivalence jobs at a load average of 1 to 9. In the first attempt (commit 6102ee4) both pass ``pnr/check.py``, and the port check failed on the late side at the tap: ``m_axis_tdata`` reached ``gt_ldq`` at 817.3 ps at WC and ``m_axis_tlast`` at 809.2 ps, against the 781.2 ps that ``gt_ldq`` assumed, both launched by output registers of ``gt_evb`` (``u_out.u_stream.present_q``) whose clock comes at 368 to 376 ps at WC. The spy buffer of ``gt_csr`` taps the same nets under the same assumption. In the second attempt (commit 5f6c3aa) both taps take 35 percent of the period (911.4 ps) as their maximum delay, and ``gt_ldq`` and ``gt_csr`` were laid out again. Both pass ``pnr/check.py``, every routed netlist was proved equal to its RTL, and the port check passes.
+
+The RTL of the other units changed only in formatting since the transverse-energy layouts, so they were not laid out again for it. ``gt_evb`` was laid out again because the port check times the main stream in its layout, and ``gt_l1b`` and ``gt_tpg`` because the new layout of ``gt_csr`` drives their launched inputs. All three came out exactly as in `Layout of the transverse-energy RTL`_. ``gt_tcd``, ``gt_lrx``, ``gt_tet``, ``gt_ttx``, ``gt_cal``, ``gt_met``, ``gt_rin``, ``gt_srp``, ``gt_clu`` and ``gt_bxa`` were not laid out again, and the port check did not follow their connections in this set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 8 7 7 7 7 5 6 6 9
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - ``gt_ldq``, first attempt
+     - 11,486
+     - 2
+     - 7,143
+     - 52
+     - 976.8
+     - 67.8
+     - 1397.2
+     - 18.8
+     - 0
+     - yes
+     - 0.6
+     - equivalent
+   * - ``gt_ldq``, second attempt
+     - 11,501
+     - 2
+     - 7,147
+     - 52
+     - 991.7
+     - 67.8
+     - 1405.9
+     - 19.3
+     - 0
+     - yes
+     - 0.7
+     - equivalent
+   * - ``gt_csr``, first attempt
+     - 188,578
+     - 2
+     - 30,285
+     - 58
+     - 633.7
+     - 65.3
+     - 1284.7
+     - 8.3
+     - 0
+     - yes
+     - 4.6
+     - equivalent
+   * - ``gt_csr``, second attempt
+     - 188,250
+     - 2
+     - 30,223
+     - 58
+     - 582.9
+     - 65.5
+     - 1193.9
+     - 5.1
+     - 0
+     - yes
+     - 4.4
+     - equivalent
+   * - ``gt_evb``
+     - 298,705
+     - 8
+     - 58,108
+     - 78
+     - 599.1
+     - 106.3
+     - 952.0
+     - 48.4
+     - 0
+     - yes
+     - 7.4
+     - equivalent
+   * - ``gt_l1b``
+     - 84,584
+     - 20
+     - 61,241
+     - 54
+     - 409.8
+     - 48.0
+     - 1175.5
+     - 28.0
+     - 0
+     - yes
+     - 2.4
+     - equivalent
+   * - ``gt_tpg``
+     - 338,312
+     - 0
+     - 45,426
+     - 44
+     - 561.9
+     - 42.1
+     - 1227.2
+     - 14.7
+     - 0
+     - yes
+     - 16.6
+     - equivalent
+
+``gt_ldq`` takes 9,052 cells and 2,176 registers in its own synthesis and 11,501 cells after layout. Its earliest register clock is 137.9 ps at WC and 79.3 ps at BC, and its worst setup path at both corners runs from ``csr_ldq_cfg_write`` into the fill and room counters of ``gt_ldq_admit``. The least hold margins at BC are now 5.1 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.6 ps in ``gt_rin``.
+
+The port check was run with ``make pnr-ports PNR_UNITS="ldq csr evb l1b tpg"`` and ``PORTS_RECEIVERS`` naming ``ldq``, ``csr`` and the inputs of ``gt_evb``, ``gt_l1b`` and ``gt_tpg`` that ``gt_csr`` drives, and all 15 connections pass. The tap and the settings reach ``gt_ldq`` from registers, and so do the fill and pulses of ``gt_ldq`` into ``gt_csr``. The least margins are 55.1 ps early at BC on ``csr_tpg_cfg`` and 64.6 ps late at WC on the same input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 9 9 9 9 18
+
+   * - Sending output
+     - Receiving input
+     - Earliest, BC (ps)
+     - Margin (ps)
+     - Latest, WC (ps)
+     - Margin (ps)
+     - Path through
+   * - ``gt_evb.m_axis_tdata``
+     - ``gt_ldq.axis_ldq_tdata``
+     - 292.6
+     - 242.6
+     - 817.3
+     - 94.1
+     -
+   * - ``gt_evb.m_axis_tlast``
+     - ``gt_ldq.axis_ldq_tlast``
+     - 344.2
+     - 294.2
+     - 809.2
+     - 102.2
+     -
+   * - ``gt_evb.m_axis_tvalid``
+     - ``gt_ldq.axis_ldq_tvalid``
+     - 367.1
+     - 317.1
+     - 737.1
+     - 174.3
+     -
+   * - ``gt_csr.csr_ldq_cfg``
+     - ``gt_ldq.csr_ldq_cfg``
+     - 245.4
+     - 195.4
+     - 486.6
+     - 294.6
+     -
+   * - ``gt_csr.csr_ldq_cfg_write``
+     - ``gt_ldq.csr_ldq_cfg_write``
+     - 244.1
+     - 194.1
+     - 472.3
+     - 308.9
+     -
+   * - ``gt_evb.m_axis_tdata``
+     - ``gt_csr.axis_csr_tdata``
+     - 292.6
+     - 242.6
+     - 817.3
+     - 94.1
+     -
+   * - ``gt_evb.m_axis_tlast``
+     - ``gt_csr.axis_csr_tlast``
+     - 344.2
+     - 294.2
+     - 809.2
+     - 102.2
+     -
+   * - ``gt_evb.m_axis_tvalid``
+     - ``gt_csr.axis_csr_tvalid``
+     - 367.1
+     - 317.1
+     - 737.1
+     - 174.3
+     -
+   * - ``gt_ldq.ldq_csr_copied``
+     - ``gt_csr.ldq_csr_copied``
+     - 144.6
+     - 94.6
+     - 301.8
+     - 479.4
+     -
+   * - ``gt_ldq.ldq_csr_dropped``
+     - ``gt_csr.ldq_csr_dropped``
+     - 138.3
+     - 88.3
+     - 285.4
+     - 495.8
+     -
+   * - ``gt_ldq.ldq_csr_fill``
+     - ``gt_csr.ldq_csr_fill``
+     - 145.1
+     - 95.1
+     - 322.9
+     - 458.3
+     -
+   * - ``gt_csr.csr_readout_cfg``
+     - ``gt_evb.csr_readout_cfg``
+     - 242.3
+     - 82.3
+     - 690.7
+     - 90.5
+     -
+   * - ``gt_csr.csr_inject``
+     - ``gt_l1b.csr_inject``
+     - 259.7
+     - 99.7
+     - 705.0
+     - 76.2
+     -
+   * - ``gt_csr.csr_readout_cfg``
+     - ``gt_l1b.csr_readout_cfg``
+     - 242.3
+     - 82.3
+     - 690.7
+     - 90.5
+     -
+   * - ``gt_csr.csr_tpg_cfg``
+     - ``gt_tpg.csr_tpg_cfg``
+     - 235.1
+     - 55.1
+     - 716.6
+     - 64.6
+     -
+
+The chip inputs of ``gt_ldq`` (``ldq_axis_tready`` and ``m_axis_tready``) were timed with the block's 50 ps and 781.2 ps. Its chip outputs leave registers, and their window in the layout runs from -30.0 ps at BC (a hold uncertainty of 20 ps less the 50 ps minimum output delay) to 1772.8 ps at WC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Output of gt_ldq
+     - Earliest, BC (ps)
+     - Margin (ps)
+     - Latest, WC (ps)
+     - Margin (ps)
+   * - ``ldq_axis_tdata``
+     - 160.9
+     - 190.9
+     - 342.2
+     - 1430.6
+   * - ``ldq_axis_tlast``
+     - 171.0
+     - 201.0
+     - 347.7
+     - 1425.1
+   * - ``ldq_axis_tvalid``
+     - 189.5
+     - 219.5
+     - 402.6
+     - 1370.2
+
 
 Not run
 -------

@@ -82,15 +82,17 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | mutants | every row killed or proved equivalent, at most two waived | 71 live rows of 78, the 14 latest drawn from the lines changed for the transverse-energy sums, the shadow hold, the auto-align apply and the descriptor without a bubble: 61 killed by their tests, 10 proved equivalent (six by eqy, m31, m52, m59 and m60 by SymbiYosys miters of the unit's outputs), none waived, and 7 rows left the table because their lines are gone (m68 and m75 went with the two-entry read-ahead of the L1A FIFO, and m77 and m78 were drawn from its lines) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation; rerun on this tree in 47 s, 83 s, 39 s and 52 s on a machine at a load average of 15 to 28, the second after a first run past 300 s at that load | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 15 of 15 proofs pass (14 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 11 cover runs reach their cases; the descriptor read-ahead is in `l1b_order`, `l1b_classes` and `l1b_flags`, and the output handler's header in the cycle it takes a descriptor in `evb_out` (293.1 s, the longest) | `make formal` |
-| cells and area, full size | (reported) | 1,176,229 cells (249,166 registers), 299,491 um2 with 63 macros (25 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,818,048 bits), the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth`, and for `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=met` |
-| setup slack, slow corner, 384 MHz | no negative slack | +367.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the window products of the readout inputs; +797.9 ps by static timing with ideal clocks | `make synth` |
-| hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
-| equivalence, synthesized netlist against the RTL | proved | equivalent on this tree's RTL, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), 20 minutes beside layout, CI and simulation jobs, at about 15 GB | `make equiv` |
+| cells and area, full size | (reported) | 1,194,718 cells (251,521 registers), 306,631 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the two added 256 x 256 macros being the local-DAQ buffer, and the L1A FIFO entry of 858 bits still in its four macros; largest array in flops 3,520 bits; `gt_ldq` alone 9,052 cells and 2,176 registers beside its two macros (2,174 of them in the full-size netlist); `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,176,229 cells and 249,166 registers before the local-DAQ port, and 1,144,889 cells and 243,429 registers before the transverse-energy sums and the review items of the calibration landing | `make synth` on the RTL of commit 0dd34a0, and for `gt_ldq` and `gt_met` the synthesis step of `make pnr-unit PNR_UNIT=ldq` and `PNR_UNIT=met` |
+| setup slack, slow corner, 384 MHz | no negative slack | +385.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +757.8 ps by static timing with ideal clocks (+367.5 ps and +797.9 ps before the local-DAQ port) | `make synth` on the RTL of commit 0dd34a0 |
+| hold slack, fast corner, before the clock tree | reported | -19.5 ps (ideal clocks, no hold buffers, repaired by the layout; -19.1 ps before the local-DAQ port) | `make synth` on the RTL of commit 0dd34a0 |
+| equivalence, synthesized netlist against the RTL | proved | equivalent on the RTL of commit 0dd34a0 with the local-DAQ port, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in 8 minutes at a peak of 23 GB, started with 22 GB free at a load average of 2 to 9; two earlier starts on the same netlist, while a gate-level run of another tree held about 11 GB, ended without an answer after 50 and 65 minutes and are not counted as passes; 20 minutes at about 15 GB before the local-DAQ port | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree's RTL (`make synth` above): every control output known in reset and in the 200 cycles after it (`gls_reset`, 4 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 29 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 30 minutes) pass, on a machine shared with layout jobs; a first start of `gls_reset` and `gls_trigger` beside the CI run was stopped by the kernel for memory, and both passed when run again; `gls_readout` was not run | `make gls` (these three entries, with `dv/run.py -j 1 --only`) |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
+| unit layouts of the local-DAQ RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | `gt_ldq` (11,501 cells with its two macros, +991.7 ps setup at WC, +19.3 ps hold at BC) and `gt_csr` (188,250 cells, +582.9 ps setup at WC, +5.1 ps hold at BC) pass on the RTL of commit 0dd34a0 in their second attempt, with the 35 percent maximum delay of the main-stream taps of commit 5f6c3aa; in the first attempt both passed their own checks and the port check failed at the tap; `gt_evb`, `gt_l1b` and `gt_tpg`, laid out again for the port check, came out exactly as in the transverse-energy set; the other ten units were not laid out again, because their RTL changed only in formatting; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr-unit PNR_UNIT=ldq`, and likewise `csr`, `evb`, `l1b` and `tpg` |
 | outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 33 of 33 connections on the layouts above, now with the calibration crossing from registers of `gt_cal` (latest at 236.1 ps at WC), the sums of `gt_met` and the slot broadcast into `gt_evb`; the descriptor with its read-ahead reaches `gt_evb` at 718.0 ps of 781.2 ps at WC; only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
+| local-DAQ connections and the new layout of `gt_csr` against the receivers' port delays | every connection within the delays its receiver assumes, the local-DAQ chip port within the block's port delays | 15 of 15 connections on the layouts of the local-DAQ RTL: the main stream of `gt_evb` into `gt_ldq` and into the spy buffer of `gt_csr` (latest at 817.3 ps of 911.4 ps at WC, which failed against 781.2 ps in the first attempt), the settings and write strobe of `gt_csr` into `gt_ldq`, the fill and pulses of `gt_ldq` into `gt_csr`, and the outputs of the new `gt_csr` into `gt_evb`, `gt_l1b` and `gt_tpg` (least margins 55.1 ps early at BC and 64.6 ps late at WC, both on `csr_tpg_cfg`); the local-DAQ chip outputs at 402.6 ps at the latest of 1772.8 ps at WC; the other connections of the row above were not followed again | `make pnr-ports PNR_UNITS="ldq csr evb l1b tpg"` with `PORTS_RECEIVERS="ldq csr evb.csr_readout_cfg l1b.csr_readout_cfg l1b.csr_inject tpg.csr_tpg_cfg"` |
 | line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.4% of lines and 98.9% of branches overall; `gt_met` 100% and 100%; every unit at least 90.5% of lines (`common`) and 95.5% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
 | cover points of the test plan | every point hit | 176 of 176 hit, those of the transverse-energy sums, the shadow hold and the sum words in the fragments included | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
@@ -107,5 +109,5 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - Auto-align delays staged after the apply of the BC0 that follows the run, which happens only for a histogram window that ends within a crossing of BC0, are loaded straight into the active copies, up to nine cycles after that apply. With such a window ending at bunch 0, `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, the capture that ends the run is itself the BC0-tagged crossing, so the delays act an orbit late, from the next BC0, although `HIST_STATUS.APPLIED` and the active copies already show them (`trigger_hist_apply_phase1_offset0`). The specification therefore asks for `BX_OFFSET` of at least 1 at that setting.
 - Under a machine load of about 15 the proof `evb_out` once took 616 s, past the 600 s that `formal/run.py` allows a proof (293.1 s in the full CI run of this tree), and the deep event-protocol model once went past its 300 s limit (83 s to 208 s when run alone).
-- Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
+- Hold at the fast corner is negative before the clock tree (-19.5 ps, `make synth`). It is left to the layout's hold repair.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
