@@ -86,7 +86,7 @@ CI runs `.ci/run`, which installs what the checks use (the Python packages of `d
 | setup slack, slow corner, 384 MHz | no negative slack | +385.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +757.8 ps by static timing with ideal clocks (+367.5 ps and +797.9 ps before the local-DAQ port) | `make synth` on the RTL of commit 0dd34a0 |
 | hold slack, fast corner, before the clock tree | reported | -19.5 ps (ideal clocks, no hold buffers, repaired by the layout; -19.1 ps before the local-DAQ port) | `make synth` on the RTL of commit 0dd34a0 |
 | equivalence, synthesized netlist against the RTL | proved | equivalent on the RTL of commit 0dd34a0 with the local-DAQ port, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in 8 minutes at a peak of 23 GB, started with 22 GB free at a load average of 2 to 9; two earlier starts on the same netlist, while a gate-level run of another tree held about 11 GB, ended without an answer after 50 and 65 minutes and are not counted as passes; 20 minutes at about 15 GB before the local-DAQ port | `make equiv` |
-| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of this tree's RTL (`make synth` above): every control output known in reset and in the 200 cycles after it (`gls_reset`, 4 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 29 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure and one filter reject, every fragment against the model, 30 minutes) pass, on a machine shared with layout jobs; a first start of `gls_reset` and `gls_trigger` beside the CI run was stopped by the kernel for memory, and both passed when run again; `gls_readout` was not run | `make gls` (these three entries, with `dv/run.py -j 1 --only`) |
+| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of the RTL of commit 0dd34a0 with the local-DAQ port (`make synth` above): every control output, the local-DAQ valid and last included, known in reset and in the 200 cycles after it, with the local-DAQ valid low throughout (`gls_reset`, 2 minutes), `lock_from_power_up` (`gls_trigger`, all three lanes against the model, 11 minutes) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model, and every one copied to the local port with every kind selected and checked against the main port and the local-DAQ model, 20 minutes) pass, one after another at a load average of 1 to 5; on the previous tree's netlist they took 4, 29 and 30 minutes beside layout jobs, `gls_short` without the local port; `gls_readout` was not run | `make gls ONLY=gls_reset,gls_trigger,gls_short` |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
