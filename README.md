@@ -124,7 +124,7 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 ## Known issues
 
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
-- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's layouts covers only the inputs of `gt_ldq` and `gt_csr`, because the other units were not laid out again.
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's layouts covers the inputs of `gt_ldq` and `gt_csr` and the outputs of the new `gt_csr` into `gt_evb`, `gt_l1b` and `gt_tpg` (15 connections); the other connections were not checked again.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - Auto-align delays staged after the apply of the BC0 that follows the run, which happens only for a histogram window that ends within a crossing of BC0, are loaded straight into the active copies, up to nine cycles after that apply. With such a window ending at bunch 0, `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, the capture that ends the run is itself the BC0-tagged crossing, so the delays act an orbit late, from the next BC0, although `HIST_STATUS.APPLIED` and the active copies already show them (`trigger_hist_apply_phase1_offset0`). The specification therefore asks for `BX_OFFSET` of at least 1 at that setting.
