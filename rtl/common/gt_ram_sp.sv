@@ -19,6 +19,7 @@ module gt_ram_sp #(
   if (!UseMacro) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin
       if (ce && we) begin
@@ -28,9 +29,28 @@ module gt_ram_sp #(
 
     always_ff @(posedge clk) begin
       if (ce && !we) begin
-        rdata <= mem[addr];
+        rdata_q <= mem[addr];
       end
     end
+
+    // The register holds its word in hardware, but the macros promise read data only in the
+    // cycle after the read, so simulation shows x and proofs a free value in every other cycle.
+`ifdef SYNTHESIS
+    assign rdata = rdata_q;
+`else
+    logic read_q;
+
+    always_ff @(posedge clk) begin
+      read_q <= ce && !we;
+    end
+
+`ifdef FORMAL
+    logic [WIDTH-1:0] free_rdata;  // undriven, so a proof takes any value in every cycle
+    assign rdata = read_q ? rdata_q : free_rdata;
+`else
+    assign rdata = read_q ? rdata_q : 'x;
+`endif
+`endif
 
   end else begin : g_macros
 
@@ -55,7 +75,7 @@ module gt_ram_sp #(
       assign row_select = '0;
     end
 
-    // read row, held until the next read
+    // read row of the last read
     always_ff @(posedge clk) begin
       if (ce && !we) begin
         row_read_q <= row_select;

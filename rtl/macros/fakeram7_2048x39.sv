@@ -9,14 +9,16 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem[2048];
 
-  // rd_out changes only on a read, and a word never written reads x
+  // read data only in the cycle after a read: unknown after an idle cycle, the
+  // addressed word's old content after a write, and x for a word never written
   always_ff @(posedge clk) begin
     if (ce_in) begin
+      rd_out <= mem[addr_in];
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
 
