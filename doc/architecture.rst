@@ -88,6 +88,11 @@ Three behaviours that :doc:`interface` fixes at the ports are kept:
 
 The halo out words leave 19 cycles after the capture phase at the ports.
 
+RAM wrapper
+-----------
+
+Every RAM sits behind ``gt_ram_sp``, a single-port wrapper with one access a cycle. An array of up to 4,096 bits is built from flops, and a larger one is tiled from the ASAP7 fakeram macros of the shape that its parameters name, with a row select registered at each read. A macro gives the word read at one clock edge only until the next edge: after a cycle with ``ce_in`` low its output is unknown, and after a write it shows the old content of the written word. Read data is therefore valid in the cycle after its read only, in both forms, and every unit takes it into a register of its own in that cycle if it needs it later. The flop form holds its read register in the netlist, but in simulation it gives x in every cycle that does not follow a read, and in proofs a free value, so a unit test at a size that falls to flops shows a consumer that relies on more, as the macro models do at full size.
+
 Trigger path timing
 -------------------
 
