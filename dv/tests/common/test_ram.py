@@ -22,20 +22,23 @@ async def ram_against_dict(dut):
     dut.addr.value = depth - 1
     await FallingEdge(dut.clk)
     dut.ce.value = 0
-    await FallingEdge(dut.clk)
     # Verilator has no unknown value, so only a four-state simulator can show it
-    if not cocotb.SIM_NAME.lower().startswith("verilator"):
+    four_state = not cocotb.SIM_NAME.lower().startswith("verilator")
+    if four_state:
         assert not dut.rdata.value.is_resolvable, "unwritten word read as known"
+    await FallingEdge(dut.clk)
 
     # fill, then random reads, writes and idle cycles
     ops = [("write", a) for a in range(depth)]
     for _ in range(4000):
         kind = rng.choice(["write", "read", "read", "idle"])
         ops.append((kind, rng.randrange(depth)))
-    expected = None
-    reads = 0
+    # read data is promised only in the cycle after its read: unknown after an idle
+    # cycle, and after a write either unknown or the written word's old content
+    reads = idles = 0
     for kind, addr in ops:
-        dut.ce.value = kind != "idle" or rng.random() < 0.1
+        old = model.get(addr)
+        dut.ce.value = kind != "idle"
         dut.we.value = kind == "write"
         dut.addr.value = addr
         if kind == "write":
@@ -43,15 +46,17 @@ async def ram_against_dict(dut):
             dut.wdata.value = model[addr]
         else:
             dut.wdata.value = rng.getrandbits(width)
-            if kind == "idle":
-                dut.ce.value = 0
         await FallingEdge(dut.clk)
         if kind == "read":
-            expected = model[addr]
+            assert int(dut.rdata.value) == model[addr], f"read {addr}"
             reads += 1
-        if expected is not None:
-            assert int(dut.rdata.value) == expected, f"{kind} {addr}"
+        elif four_state and kind == "idle":
+            assert not dut.rdata.value.is_resolvable, f"read data known after an idle cycle at {addr}"
+            idles += 1
+        elif four_state and dut.rdata.value.is_resolvable:
+            assert old is not None and int(dut.rdata.value) == old, f"write {addr} shows other data"
     assert reads > 1000
+    assert not four_state or idles > 500
 
 
 @cocotb.test(timeout_time=70, timeout_unit="us")
