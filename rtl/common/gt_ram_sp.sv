@@ -35,7 +35,17 @@ module gt_ram_sp #(
 
     // The register holds its word in hardware, but the macros promise read data only in the
     // cycle after the read, so simulation shows x and proofs a free value in every other cycle.
-`ifdef SYNTHESIS
+    // Proofs define both FORMAL and SYNTHESIS.
+`ifdef FORMAL
+    logic read_q;
+    logic [WIDTH-1:0] free_rdata;  // undriven, so a proof takes any value in every cycle
+
+    always_ff @(posedge clk) begin
+      read_q <= ce && !we;
+    end
+
+    assign rdata = read_q ? rdata_q : free_rdata;
+`elsif SYNTHESIS
     assign rdata = rdata_q;
 `else
     logic read_q;
@@ -44,12 +54,7 @@ module gt_ram_sp #(
       read_q <= ce && !we;
     end
 
-`ifdef FORMAL
-    logic [WIDTH-1:0] free_rdata;  // undriven, so a proof takes any value in every cycle
-    assign rdata = read_q ? rdata_q : free_rdata;
-`else
     assign rdata = read_q ? rdata_q : 'x;
-`endif
 `endif
 
   end else begin : g_macros
