@@ -25,9 +25,6 @@ module gt_ldq_fv
   localparam int unsigned CountW = PairW + 1;
   localparam int unsigned FillW = $clog2(BUFFER_BEATS) + 2;
   localparam int unsigned LengthW = FRAG_LEN_W + 2;
-  localparam int unsigned TypeLsb = 32 + 29;
-  localparam int unsigned LengthLsb = 96;
-  localparam int unsigned CalBit = 96 + 16 + FRAG_STATUS_CAL_BIT;
   localparam int unsigned RowW = 2 * BEAT_W;
 
   // reset in the first cycle, and in any later cycle
@@ -72,15 +69,17 @@ module gt_ldq_fv
   );
 
   // main stream, as the stream rules and the fragment format give it
-  logic                  main_take;
-  logic                  main_stall_q;
-  logic [    BEAT_W-1:0] main_data_q;
-  logic                  main_last_q;
-  logic                  main_inside_q;
-  logic [FRAG_LEN_W-1:0] main_length_q;
-  logic [  FRAG_LEN_W:0] main_beats_q;
+  logic                             main_take;
+  logic                             main_stall_q;
+  logic            [    BEAT_W-1:0] main_data_q;
+  logic                             main_last_q;
+  logic                             main_inside_q;
+  logic            [FRAG_LEN_W-1:0] main_length_q;
+  logic            [  FRAG_LEN_W:0] main_beats_q;
+  gt_frag_header_t                  main_header;
 
-  assign main_take = main_tvalid && main_tready;
+  assign main_take   = main_tvalid && main_tready;
+  assign main_header = main_tdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +93,7 @@ module gt_ldq_fv
         main_inside_q <= !main_tlast;
         main_beats_q  <= main_inside_q ? main_beats_q + 1'b1 : (FRAG_LEN_W + 1)'(1);
         if (!main_inside_q) begin
-          main_length_q <= main_tdata[LengthLsb+:FRAG_LEN_W];
+          main_length_q <= main_header.length;
         end
       end
     end
@@ -109,7 +108,7 @@ module gt_ldq_fv
       assume (!main_stall_q || (main_tvalid && main_tdata == main_data_q
                                 && main_tlast == main_last_q));
       assume (!(main_take && !main_inside_q)
-              || (!main_tlast && main_tdata[LengthLsb+:FRAG_LEN_W] >= FRAG_LEN_W'(2)));
+              || (!main_tlast && main_header.length >= FRAG_LEN_W'(2)));
       assume (!(main_take && main_inside_q) || main_beats_q < (FRAG_LEN_W + 1)'(main_length_q));
     end
   end
@@ -142,9 +141,9 @@ module gt_ldq_fv
     if (main_take) begin
       beat_header_q <= !main_inside_q;
       beat_last_q   <= main_tlast;
-      beat_type_q   <= main_tdata[TypeLsb+:3];
-      beat_cal_q    <= main_tdata[CalBit];
-      beat_length_q <= main_tdata[LengthLsb+:FRAG_LEN_W];
+      beat_type_q   <= main_header.event_type;
+      beat_cal_q    <= main_header.status.calibration;
+      beat_length_q <= main_header.length;
     end
   end
 
@@ -411,17 +410,18 @@ module gt_ldq_fv
   end
 
   // lemmas for k-induction
-  logic [CountW-1:0] in_flight;
-  logic [CountW-1:0] written_ahead;
-  logic [CountW-1:0] read_ahead;
-  logic [CountW-1:0] current_offset;
-  logic [CountW-1:0] entry_offset;
-  logic              entry_select;
-  logic [   FillW:0] copy_left;
-  logic [  RowW-1:0] ram_row;
-  logic [  RowW-1:0] entry_row;
-  logic [       1:0] ram_end;
-  logic [       1:0] entry_end;
+  logic            [CountW-1:0] in_flight;
+  logic            [CountW-1:0] written_ahead;
+  logic            [CountW-1:0] read_ahead;
+  logic            [CountW-1:0] current_offset;
+  logic            [CountW-1:0] entry_offset;
+  logic                         entry_select;
+  logic            [   FillW:0] copy_left;
+  logic            [  RowW-1:0] ram_row;
+  logic            [  RowW-1:0] entry_row;
+  logic            [       1:0] ram_end;
+  logic            [       1:0] entry_end;
+  gt_frag_header_t              tap_header;
 
   assign in_flight = closed_q - released_q;
   assign written_ahead = u_ldq.u_writer.written_q - released_q;
@@ -434,6 +434,7 @@ module gt_ldq_fv
   assign ram_end = u_ldq.end_q[track_pair_q[PairW-1:0]];
   assign entry_row = u_ldq.u_writer.entry_q[entry_select];
   assign entry_end = u_ldq.u_writer.entry_end_q[entry_select];
+  assign tap_header = u_ldq.tap_data_q;
 
   // the tracked beat and its end bit in a pair, and the pair not cut before it
   function automatic logic track_in(logic [RowW-1:0] row, logic [1:0] ends);
@@ -448,9 +449,9 @@ module gt_ldq_fv
       assert (u_ldq.expect_header_q == !main_inside_q);
       assert (!beat_valid_q || (u_ldq.tap_header_q == beat_header_q
                                 && u_ldq.tap_last_q == beat_last_q));
-      assert (!decide || (u_ldq.tap_data_q[TypeLsb+:3] == beat_type_q
-                          && u_ldq.tap_data_q[CalBit] == beat_cal_q
-                          && u_ldq.tap_data_q[LengthLsb+:FRAG_LEN_W] == beat_length_q));
+      assert (!decide || (tap_header.event_type == beat_type_q
+                          && tap_header.status.calibration == beat_cal_q
+                          && tap_header.length == beat_length_q));
 
       // main stream
       assert (!main_inside_q || (main_beats_q != '0

@@ -24,7 +24,6 @@ module gt_evb_out_fv
 );
 
   localparam int unsigned WaitW = 8;
-  localparam int unsigned LengthLsb = 96;
   localparam bit CheckPop = CHECK == 0 || CHECK == 3;
   localparam bit CheckBound = CHECK == 1 || CHECK == 3;
   localparam bit CheckLength = CHECK == 2 || CHECK == 3;
@@ -131,8 +130,10 @@ module gt_evb_out_fv
   logic held_q;
   logic open_q;
   logic frag_start;
+  gt_frag_header_t stream_header;
 
   assign frag_start = tvalid && !held_q && !open_q;
+  assign stream_header = tdata;
 
   logic [FRAG_LEN_W-1:0] frag_len_q;
 
@@ -143,7 +144,7 @@ module gt_evb_out_fv
       frag_len_q <= FRAG_LEN_W'(2);
     end else begin
       if (frag_start) begin
-        frag_len_q <= tdata[LengthLsb+:FRAG_LEN_W];
+        frag_len_q <= stream_header.length;
       end
       held_q <= tvalid && !tready;
       if (tvalid && !held_q) begin
@@ -179,6 +180,9 @@ module gt_evb_out_fv
     logic [31:0] seq_left;
     logic [31:0] decide_cost;
     logic [31:0] cost;
+    gt_frag_header_t header_formed;
+    gt_frag_header_t header_skid;
+    gt_frag_header_t header_present;
 
     always_comb begin
       state           = u_out.state_q;
@@ -196,6 +200,9 @@ module gt_evb_out_fv
       decision_sent   = u_out.u_stream.decision_pop_q;
       body            = state inside {SEQ_TRIGGER, SEQ_FLAG, SEQ_CAND, SEQ_BLOCK, SEQ_TRAILER};
       in_transmission = body && !skid_header && !header_sent;
+      header_formed   = u_out.header_q;
+      header_skid     = u_out.u_stream.skid_q.data;
+      header_present  = u_out.u_stream.present_q.data;
 
       // length of the sequencer's fragment
       blocks_total    = '0;
@@ -280,16 +287,13 @@ module gt_evb_out_fv
         assert (state != SEQ_DECIDE || (desc_held_q && desc_type_q == EVENT_NORMAL));
 
         // header length on its way to the stream
-        assert (state != SEQ_HEADER
-                || u_out.header_q[LengthLsb+:FRAG_LEN_W] == FRAG_LEN_W'(frag_beats));
+        assert (state != SEQ_HEADER || header_formed.length == FRAG_LEN_W'(frag_beats));
         assert (!skid_header || ((state == SEQ_TRIGGER && section == '0 && !short_frag)
                                  || (state == SEQ_TRAILER && short_frag)));
-        assert (!skid_header
-                || u_out.u_stream.skid_q.data[LengthLsb+:FRAG_LEN_W] == FRAG_LEN_W'(frag_beats));
+        assert (!skid_header || header_skid.length == FRAG_LEN_W'(frag_beats));
         assert (!header_sent || (!skid && ((state == SEQ_TRIGGER && section == '0 && !short_frag)
                                            || (state == SEQ_TRAILER && short_frag))));
-        assert (!header_sent
-                || u_out.u_stream.present_q.data[LengthLsb+:FRAG_LEN_W] == FRAG_LEN_W'(frag_beats));
+        assert (!header_sent || header_present.length == FRAG_LEN_W'(frag_beats));
 
         // fragment in transmission
         assert (!in_transmission || 32'(frag_len_q) == frag_beats);

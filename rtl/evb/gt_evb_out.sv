@@ -66,7 +66,7 @@ module gt_evb_out
   logic [WORD_W-1:0] counts_q;
   logic [NUM_BUILDERS-1:0][BLOCK_LEN_W-1:0] block_len_q;
   logic [BEAT_W-1:0] header_q;
-  gt_evb_out_header_t header_next;
+  gt_frag_header_t header_next;
 
   logic resync;
   logic desc_take;
@@ -79,8 +79,8 @@ module gt_evb_out
   logic header_direct;
   gt_evb_out_seq_e after_header;
   logic [SumW-1:0] normal_length;
-  gt_evb_out_status_t record_status;
-  gt_evb_out_status_t decision_status;
+  gt_frag_status_t record_status;
+  gt_frag_status_t decision_status;
 
   logic block_beat_ready;
   logic block_take;

@@ -33,37 +33,6 @@ package gt_evb_out_pkg;
   } gt_evb_out_beat_t;
 
   typedef struct packed {
-    logic [1:0] zero;
-    logic       met_enable;
-    logic       calibration;
-    logic       cand_bad;
-    logic       cand_single;
-    logic       renumbered;
-    logic       incomplete;
-    logic       in_window;
-    logic       above_max;
-    logic       above_min;
-    logic       filter_enable;
-    logic       flag_bad;
-    logic       flag_single;
-    logic       prim_bad;
-    logic       prim_single;
-  } gt_evb_out_status_t;
-
-  // words 3 down to 0
-  typedef struct packed {
-    gt_evb_out_status_t        status;
-    logic [15:0]               length;
-    logic [ORBIT_W-1:0]        orbit;
-    gt_event_type_e            event_type;
-    logic [FRAG_VERSION_W-1:0] version;
-    logic [12:0]               zero;
-    logic [BUNCH_W-1:0]        bunch;
-    logic [7:0]                marker;
-    logic [EVENT_W-1:0]        event_number;
-  } gt_evb_out_header_t;
-
-  typedef struct packed {
     logic [WORD_W-1:0]     reserved;
     logic [WORD_W-2:0]     zero;
     logic                  truncated;

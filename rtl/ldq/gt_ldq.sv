@@ -28,9 +28,6 @@ module gt_ldq
   localparam int unsigned PairW = $clog2(Pairs);
   localparam int unsigned RowW = 2 * BEAT_W;
   localparam int unsigned MacroDepth = 256;
-  localparam int unsigned TypeLsb = 32 + 29;
-  localparam int unsigned LengthLsb = 96;
-  localparam int unsigned CalBit = 96 + 16 + FRAG_STATUS_CAL_BIT;
 
   logic              take;
   logic              expect_header_q;
@@ -90,6 +87,12 @@ module gt_ldq
   end
 
   // selection, admission and fill
+  // verilator lint_off UNUSEDSIGNAL
+  gt_frag_header_t tap_header;  // type, length and calibration bit only
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign tap_header = tap_data_q;
+
   gt_ldq_admit #(
       .BUFFER_BEATS(BUFFER_BEATS)
   ) u_admit (
@@ -98,9 +101,9 @@ module gt_ldq
       .tap_admit_valid     (tap_valid_q),
       .tap_admit_header    (tap_header_q),
       .tap_admit_last      (tap_last_q),
-      .tap_admit_type      (gt_event_type_e'(tap_data_q[TypeLsb+:3])),
-      .tap_admit_cal       (tap_data_q[CalBit]),
-      .tap_admit_length    (tap_data_q[LengthLsb+:FRAG_LEN_W]),
+      .tap_admit_type      (tap_header.event_type),
+      .tap_admit_cal       (tap_header.status.calibration),
+      .tap_admit_length    (tap_header.length),
       .csr_ldq_cfg         (csr_ldq_cfg),
       .csr_ldq_cfg_write   (csr_ldq_cfg_write),
       .admit_writer_keep   (admit_writer_keep),

@@ -175,7 +175,6 @@ package gt_pkg;
   localparam int unsigned FRAG_VERSION_W = 4;
   localparam logic [FRAG_VERSION_W-1:0] FRAG_VERSION = 4'd1;
   localparam int unsigned CAND_BLOCK_BEATS = 2;
-  localparam int unsigned FRAG_STATUS_CAL_BIT = 12;
 
   // local-DAQ port
   localparam int unsigned LDQ_WORD_W = 32;
@@ -200,6 +199,38 @@ package gt_pkg;
     EVENT_LOST     = 3'd3,
     EVENT_FLUSHED  = 3'd4
   } gt_event_type_e;
+
+  // fragment header status, built by the output handler and read by the local-DAQ port
+  typedef struct packed {
+    logic [1:0] zero;
+    logic       met_enable;
+    logic       calibration;
+    logic       cand_bad;
+    logic       cand_single;
+    logic       renumbered;
+    logic       incomplete;
+    logic       in_window;
+    logic       above_max;
+    logic       above_min;
+    logic       filter_enable;
+    logic       flag_bad;
+    logic       flag_single;
+    logic       prim_bad;
+    logic       prim_single;
+  } gt_frag_status_t;
+
+  // fragment header beat, words 3 down to 0
+  typedef struct packed {
+    gt_frag_status_t           status;
+    logic [FRAG_LEN_W-1:0]     length;
+    logic [ORBIT_W-1:0]        orbit;
+    gt_event_type_e            event_type;
+    logic [FRAG_VERSION_W-1:0] version;
+    logic [12:0]               zero;
+    logic [BUNCH_W-1:0]        bunch;
+    logic [7:0]                marker;
+    logic [EVENT_W-1:0]        event_number;
+  } gt_frag_header_t;
 
   // timing broadcast from the timing unit, valid every cycle
   typedef struct packed {

@@ -37,7 +37,6 @@ module gt_ldq_chk
     input logic                  ldq_csr_dropped
 );
 
-  localparam int unsigned LengthLsb = 96;
   localparam int unsigned FillW = LDQ_FILL_W + 1;
   localparam int unsigned WordsPerBeat = BEAT_W / LDQ_WORD_W;
   localparam int unsigned WordW = $clog2(WordsPerBeat);
@@ -47,15 +46,23 @@ module gt_ldq_chk
   bit started_q;
   always_ff @(posedge clk) started_q <= 1'b1;
 
-  logic                take;
-  logic                decide;
-  logic [FRAG_LEN_W:0] reserve_beats;
-  logic                port_take;
+  logic                           take;
+  logic                           decide;
+  logic            [FRAG_LEN_W:0] reserve_beats;
+  logic                           port_take;
+
+  // length fields of the main beat and of the tap stage
+  // verilator lint_off UNUSEDSIGNAL
+  gt_frag_header_t                main_header;
+  gt_frag_header_t                tap_header;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign main_header = axis_ldq_tdata;
+  assign tap_header = tap_data_q;
 
   assign take = axis_ldq_tvalid && axis_ldq_tready;
   assign decide = tap_valid_q && tap_header_q;
-  assign reserve_beats = (FRAG_LEN_W + 1)'(tap_data_q[LengthLsb+:FRAG_LEN_W])
-      + (FRAG_LEN_W + 1)'(tap_data_q[LengthLsb]);
+  assign reserve_beats = (FRAG_LEN_W + 1)'(tap_header.length) + (FRAG_LEN_W + 1)'(tap_header.length[0]);
   assign port_take = ldq_axis_tvalid && ldq_axis_tready;
 
   // Stream contract of the main port: every fragment has a header and a
@@ -73,14 +80,14 @@ module gt_ldq_chk
       main_inside_q <= !axis_ldq_tlast;
       main_beats_q  <= main_inside_q ? main_beats_q + 1'b1 : (FRAG_LEN_W + 1)'(1);
       if (!main_inside_q) begin
-        main_length_q <= axis_ldq_tdata[LengthLsb+:FRAG_LEN_W];
+        main_length_q <= main_header.length;
       end
     end
   end
 
   main_header_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && !main_inside_q |-> !axis_ldq_tlast && axis_ldq_tdata[LengthLsb+:FRAG_LEN_W] >= 2)
+      take && !main_inside_q |-> !axis_ldq_tlast && main_header.length >= 2)
   else $error("main port fragment without a trailer beat after its header");
 
   main_length_a :

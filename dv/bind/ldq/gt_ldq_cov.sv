@@ -28,35 +28,36 @@ module gt_ldq_cov
     input logic                         ldq_csr_dropped
 );
 
-  localparam int unsigned TypeLsb = 32 + 29;
-  localparam int unsigned LengthLsb = 96;
-  localparam int unsigned CalBit = 96 + 16 + FRAG_STATUS_CAL_BIT;
   localparam int unsigned FillW = LDQ_FILL_W + 1;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  logic                      decide;
-  logic                      admitted;
-  logic                      physics;
-  logic [      FRAG_LEN_W:0] reserve_beats;
-  logic [         FillW-1:0] fill_after;
-  logic                      close;
-  logic                      port_take;
+  logic                                 decide;
+  logic                                 admitted;
+  logic                                 physics;
+  logic            [      FRAG_LEN_W:0] reserve_beats;
+  logic            [         FillW-1:0] fill_after;
+  logic                                 close;
+  logic                                 port_take;
 
-  logic [               1:0] waiting_q;
-  logic                      enabled_q;
-  logic                      last_taken_q;
-  logic [      FRAG_LEN_W:0] copy_beats_q;
-  logic [    FRAG_LEN_W-1:0] copy_length_q;
-  logic [LDQ_PRESCALE_W-1:0] normals_q;
+  logic            [               1:0] waiting_q;
+  logic                                 enabled_q;
+  logic                                 last_taken_q;
+  logic            [      FRAG_LEN_W:0] copy_beats_q;
+  logic            [    FRAG_LEN_W-1:0] copy_length_q;
+  logic            [LDQ_PRESCALE_W-1:0] normals_q;
+
+  // header fields
+  gt_frag_header_t                      header;
+
+  assign header = tap_data_q;
 
   assign decide = tap_valid_q && tap_header_q;
   assign admitted = decide && admit_writer_keep;
-  assign physics = tap_data_q[TypeLsb+:3] == EVENT_NORMAL && !tap_data_q[CalBit];
-  assign reserve_beats = (FRAG_LEN_W + 1)'(tap_data_q[LengthLsb+:FRAG_LEN_W])
-      + (FRAG_LEN_W + 1)'(tap_data_q[LengthLsb]);
+  assign physics = header.event_type == EVENT_NORMAL && !header.status.calibration;
+  assign reserve_beats = (FRAG_LEN_W + 1)'(header.length) + (FRAG_LEN_W + 1)'(header.length[0]);
   assign fill_after = FillW'(ldq_csr_fill) + FillW'(reserve_beats);
   assign close = admit_writer_keep && (admit_writer_odd || tap_last_q);
   assign port_take = ldq_axis_tvalid && ldq_axis_tready;
@@ -76,7 +77,7 @@ module gt_ldq_cov
       if (admit_writer_keep) begin
         copy_beats_q <= tap_header_q ? (FRAG_LEN_W + 1)'(1) : copy_beats_q + 1'b1;
         if (tap_header_q) begin
-          copy_length_q <= tap_data_q[LengthLsb+:FRAG_LEN_W];
+          copy_length_q <= header.length;
         end
       end
       if (decide && physics) begin
@@ -94,7 +95,7 @@ module gt_ldq_cov
   cover property (admitted && fill_after == FillW'(BUFFER_BEATS));
   c_one_beat_over :
   cover property (decide && !admit_writer_keep && fill_after == FillW'(BUFFER_BEATS + 2)
-                  && tap_data_q[LengthLsb]);
+                  && header.length[0]);
   c_fill_full :
   cover property (ldq_csr_fill == LDQ_FILL_W'(BUFFER_BEATS));
   c_full_stalled :

@@ -19,9 +19,6 @@ module gt_ldq_select_chk
     input logic                         ldq_csr_dropped
 );
 
-  localparam int unsigned TypeLsb = 32 + 29;
-  localparam int unsigned LengthLsb = 96;
-  localparam int unsigned CalBit = 96 + 16 + FRAG_STATUS_CAL_BIT;
   localparam int unsigned NeedW = FRAG_LEN_W + 2;
   localparam int unsigned CountW = LDQ_PRESCALE_W + 1;
 
@@ -43,9 +40,16 @@ module gt_ldq_select_chk
   logic [LDQ_PRESCALE_W-1:0] normals_q;
 
   assign decide = tap_valid_q && tap_header_q;
-  assign kind = tap_data_q[TypeLsb+:3];
-  assign calibration = tap_data_q[CalBit];
-  assign length = tap_data_q[LengthLsb+:FRAG_LEN_W];
+
+  // header fields
+  // verilator lint_off UNUSEDSIGNAL
+  gt_frag_header_t header;  // type, length and calibration bit only
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign header = tap_data_q;
+  assign kind = header.event_type;
+  assign calibration = header.status.calibration;
+  assign length = header.length;
   assign physics = kind == 3'(EVENT_NORMAL) && !calibration;
 
   // Physics normal headers since reset or the last settings write, counted
