@@ -554,14 +554,14 @@ Writes and reads alternate on the single port. A read may take only an odd cycle
 Reader
 ~~~~~~
 
-The reader reads pair after pair up to the pairs written, so no RAM word written before reset or never written reaches the port. The macros hold their read data until the next read, and a write to the other macro or to another word does not change it. The pair read ahead therefore waits at the RAM output, and the next read is made only after the current-pair register has taken it. The current-pair register sends its words, low beat first and word 0 of each beat first, into the port register through an eight-way multiplexer. A pair whose low beat is a trailer ends after word 3. The port register loads whenever it is empty or its word is taken, and the current-pair register loads the pair waiting at the RAM output in the same cycle as its last word moves on, so the port sends one word every cycle across pairs and fragments while ``ldq_axis_tready`` is high. A pair gives at least four words and the next read comes at most two cycles after the current register takes a pair, so the prefetch stays ahead.
+The reader reads pair after pair up to the pairs written, so no RAM word written before reset or never written reaches the port. Read data of the macros is valid in the cycle after the read only, so every pair read is taken in that cycle. The 256-bit next-pair register loads the RAM output in every such cycle, and the current-pair register takes the RAM output directly when it is empty or sends its last word in that cycle, and the next-pair register otherwise. A read is made only while the next-pair register holds no pair, and the pair's end bits are registered at the read. Because reads fall in odd cycles only, the register is always free in the cycle after a read. The current-pair register sends its words, low beat first and word 0 of each beat first, into the port register through an eight-way multiplexer. A pair whose low beat is a trailer ends after word 3. The port register loads whenever it is empty or its word is taken, and the current-pair register loads the next pair in the same cycle as its last word moves on, so the port sends one word every cycle across pairs and fragments while ``ldq_axis_tready`` is high. After the current-pair register takes a pair, the next read comes within two cycles and its data is in the next-pair register from the fourth cycle, which is the earliest cycle in which the four words of the shortest pair have left, so the prefetch stays ahead.
 
 A pair is released when the port register holds its last word and ``ldq_axis_tready`` is high. That release reaches the fill counters through one AND gate and the carry input of their adders, which is the only path from a port input into the accounting.
 
 Timing
 ~~~~~~
 
-Every stage is one compare, one count or one multiplexer: the header decision is the compare of ``L`` with the room beside the prescale compare with zero, the counters take one 10-bit add, the end bits are read through a 512-way multiplexer into a register at the read, and the port word is one eight-way multiplexer from the current-pair register. ``ldq_axis_tready`` drives the load enables of the port and current-pair registers, about 290 flops.
+Every stage is one compare, one count or one multiplexer: the header decision is the compare of ``L`` with the room beside the prescale compare with zero, the counters take one 10-bit add, the end bits are read through a 512-way multiplexer into a register at the read, the current-pair register takes the RAM output or the next-pair register through a two-way multiplexer, and the port word is one eight-way multiplexer from the current-pair register. ``ldq_axis_tready`` drives the load enables of the port and current-pair registers, about 290 flops. The next-pair register loads on the registered read alone, so the port input does not reach its enables.
 
 Synthesis of the unit alone gives 9,052 cells, 2,176 of them flops, beside the two macros. Its layout estimate meets the 2,604 ps clock with 147 ps to spare, with the unit's ports timed as top-level ports, and the latest path runs from ``ldq_axis_tready`` to the load enable of the current-pair register.
 

@@ -30,8 +30,11 @@ module gt_ldq_reader
   localparam logic [WordW-1:0] LastWord = WordW'(WordsPerPair - 1);
 
   logic [       PairW:0] read_q;
-  logic                  next_held_q;
+  logic                  fetch_q;
+  logic                  next_valid_q;
+  logic [      RowW-1:0] next_q;
   logic [           1:0] next_end_q;
+  logic                  next_pending;
 
   logic [      RowW-1:0] current_q;
   logic                  current_valid_q;
@@ -48,25 +51,32 @@ module gt_ldq_reader
   logic                  out_last_q;
   logic                  out_pair_last_q;
 
-  // Prefetch. The RAM holds its read data until the next read, so the pair
-  // fetched ahead waits at the RAM output and the next read is made only
-  // once the current register has taken it.
-  assign reader_ram_read = ram_reader_slot && read_q != writer_reader_written && !next_held_q;
+  // Prefetch. Read data is valid only in the cycle after the read. The
+  // current-pair register takes it then when it is free, and the next-pair
+  // register otherwise, so a read waits for that register to be empty.
+  assign reader_ram_read = ram_reader_slot && read_q != writer_reader_written && !next_valid_q;
   assign reader_ram_pair = read_q[PairW-1:0];
+  assign next_pending = next_valid_q || fetch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q      <= '0;
-      next_held_q <= 1'b0;
-      next_end_q  <= '0;
+      read_q       <= '0;
+      fetch_q      <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_end_q   <= '0;
     end else begin
+      fetch_q      <= reader_ram_read;
+      next_valid_q <= next_pending && !current_load;
       if (reader_ram_read) begin
-        read_q      <= read_q + 1'b1;
-        next_held_q <= 1'b1;
-        next_end_q  <= ram_reader_end;
-      end else if (current_load) begin
-        next_held_q <= 1'b0;
+        read_q     <= read_q + 1'b1;
+        next_end_q <= ram_reader_end;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_q) begin
+      next_q <= ram_reader_data;
     end
   end
 
@@ -76,7 +86,7 @@ module gt_ldq_reader
   assign word_tlast = (word_q == LastWord && current_end_q[1])
       || (word_q == LastWordLow && current_end_q[0]);
   assign current_done = current_valid_q && out_load && word_last;
-  assign current_load = next_held_q && (!current_valid_q || current_done);
+  assign current_load = next_pending && (!current_valid_q || current_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +108,7 @@ module gt_ldq_reader
 
   always_ff @(posedge clk) begin
     if (current_load) begin
-      current_q <= ram_reader_data;
+      current_q <= next_valid_q ? next_q : ram_reader_data;
     end
   end
 
