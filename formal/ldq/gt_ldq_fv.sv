@@ -421,12 +421,14 @@ module gt_ldq_fv
   logic            [  RowW-1:0] entry_row;
   logic            [       1:0] ram_end;
   logic            [       1:0] entry_end;
+  logic                         next_pending;
   gt_frag_header_t              tap_header;
 
   assign in_flight = closed_q - released_q;
   assign written_ahead = u_ldq.u_writer.written_q - released_q;
   assign read_ahead = u_ldq.u_reader.read_q - released_q;
-  assign current_offset = read_ahead - 1'b1 - CountW'(u_ldq.u_reader.next_held_q);
+  assign next_pending = u_ldq.u_reader.next_valid_q || u_ldq.u_reader.fetch_q;
+  assign current_offset = read_ahead - 1'b1 - CountW'(next_pending);
   assign entry_offset = track_offset - written_ahead;
   assign entry_select = u_ldq.u_writer.pop_sel_q ^ entry_offset[0];
   assign copy_left = (FillW + 1)'(copy_reserve_q) - (FillW + 1)'({copy_beats_q[FillW-1:1], 1'b0});
@@ -489,9 +491,13 @@ module gt_ldq_fv
       assert (reads_q == u_ldq.u_reader.read_q);
       assert (written_ahead <= in_flight);
       assert (read_ahead <= written_ahead);
-      assert (read_ahead == CountW'(u_ldq.u_reader.next_held_q)
+      assert (read_ahead == CountW'(next_pending)
               + CountW'(u_ldq.u_reader.current_valid_q)
               + CountW'(u_ldq.u_reader.out_valid_q && u_ldq.u_reader.out_pair_last_q));
+
+      // a fetched pair is at the RAM output in the cycle after its read only
+      assert (u_ldq.u_ram.g_flops.read_q == u_ldq.u_reader.fetch_q);
+      assert (!u_ldq.u_reader.fetch_q || (!u_ldq.u_reader.next_valid_q && !u_ldq.read_slot_q));
 
       // serializer against the word on the port
       assert (!u_ldq.u_reader.out_last_q || u_ldq.u_reader.out_pair_last_q);
@@ -524,8 +530,11 @@ module gt_ldq_fv
             entry_row, entry_end
         )));
         assert (!(track_offset < written_ahead) || track_in(ram_row, ram_end));
-        assert (!(u_ldq.u_reader.next_held_q && track_offset == read_ahead - 1'b1) || track_in(
+        assert (!(u_ldq.u_reader.fetch_q && track_offset == read_ahead - 1'b1) || track_in(
             u_ldq.ram_reader_data, u_ldq.u_reader.next_end_q
+        ));
+        assert (!(u_ldq.u_reader.next_valid_q && track_offset == read_ahead - 1'b1) || track_in(
+            u_ldq.u_reader.next_q, u_ldq.u_reader.next_end_q
         ));
         assert (!(u_ldq.u_reader.current_valid_q && track_offset == current_offset) || track_in(
             u_ldq.u_reader.current_q, u_ldq.u_reader.current_end_q
