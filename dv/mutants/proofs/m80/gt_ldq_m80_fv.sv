@@ -99,7 +99,9 @@ module gt_ldq_m80_fv
     logic [1:0]                count;
     logic [PairW:0]            written;
     logic [PairW:0]            read;
-    logic                      next_held;
+    logic                      fetch;
+    logic                      next_valid;
+    logic [RowW-1:0]           next;
     logic [1:0]                next_end;
     logic [RowW-1:0]           current;
     logic                      current_valid;
@@ -152,7 +154,9 @@ module gt_ldq_m80_fv
           count: u_product.u_writer.count_q,
           written: u_product.u_writer.written_q,
           read: u_product.u_reader.read_q,
-          next_held: u_product.u_reader.next_held_q,
+          fetch: u_product.u_reader.fetch_q,
+          next_valid: u_product.u_reader.next_valid_q,
+          next: u_product.u_reader.next_q,
           next_end: u_product.u_reader.next_end_q,
           current: u_product.u_reader.current_q,
           current_valid: u_product.u_reader.current_valid_q,
@@ -188,7 +192,9 @@ module gt_ldq_m80_fv
           count: u_mutant.u_writer.count_q,
           written: u_mutant.u_writer.written_q,
           read: u_mutant.u_reader.read_q,
-          next_held: u_mutant.u_reader.next_held_q,
+          fetch: u_mutant.u_reader.fetch_q,
+          next_valid: u_mutant.u_reader.next_valid_q,
+          next: u_mutant.u_reader.next_q,
           next_end: u_mutant.u_reader.next_end_q,
           current: u_mutant.u_reader.current_q,
           current_valid: u_mutant.u_reader.current_valid_q,
