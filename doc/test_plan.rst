@@ -1122,16 +1122,26 @@ port always ready.
    * - word held on the local port
      - ``gt_ldq_cov.c_port_stalled``
      - ``ldq_unit``
+   * - pair taken from the RAM output by the current-pair register
+     - ``gt_ldq_reader_chk.c_fetch_direct``
+     - ``ldq_unit``
+   * - pair taken from the RAM output by the next-pair register while the current pair is sent
+     - ``gt_ldq_reader_chk.c_fetch_held``
+     - ``ldq_unit``
+   * - current-pair register loaded from the next-pair register
+     - ``gt_ldq_reader_chk.c_next_to_current``
+     - ``ldq_unit``
 
-The checkers bound to ``gt_ldq`` and ``gt_ldq_writer`` assert in every run that holds the unit: the
-fill against its own count of reservations, releases and freed pairs, never above 1,024 and never
-below zero; admission only with room and a drop only without; pairs written and read in order, no
-write over a pair not yet released and no read past the pairs written; every beat of an admitted
-fragment kept and no other beat; every local word equal to the kept beats in order with ``tlast`` on
-word 3 of each trailer; stable data and valid under backpressure; valid low in reset and in the cycle
-after it; at most two pairs waiting, each written within three cycles of its close. They also assert
-the main port's guarantees that the unit relies on, a trailer after every header and no fragment longer
-than its header's length field.
+The checkers bound to ``gt_ldq``, ``gt_ldq_writer`` and ``gt_ldq_reader`` assert in every run that
+holds the unit: the fill against its own count of reservations, releases and freed pairs, never above
+1,024 and never below zero; admission only with room and a drop only without; pairs written and read in
+order, no write over a pair not yet released and no read past the pairs written; every beat of an
+admitted fragment kept and no other beat; every local word equal to the kept beats in order with
+``tlast`` on word 3 of each trailer; stable data and valid under backpressure; valid low in reset and
+in the cycle after it; at most two pairs waiting, each written within three cycles of its close; the
+RAM output used only in the cycle after a read, when the next-pair register is always free. They also
+assert the main port's guarantees that the unit relies on, a trailer after every header and no fragment
+longer than its header's length field.
 
 Checked without a cover point
 -----------------------------
