@@ -111,11 +111,11 @@ Proofs
      - as ``cal_record``
    * - ``ldq``
      - The fill equals the count of beats held and reserved that the specification gives, and never exceeds the buffer. A pair is written only in order and over a released pair, and read only in order after its write, never in the cycle of a write. The beats kept are exactly those of admitted fragments. The tracked beat of an admitted fragment leaves once, as words 0 to 3 or 4 to 7 of its pair in the order of the pairs copied, with ``ldq_axis_tlast`` exactly on word 3 of a trailer, its pair is not ended before it, and no word leaves without a copied pair. Data and ``ldq_axis_tlast`` stay stable while a word waits, and ``ldq_axis_tvalid`` is low in reset and in the cycle after it. The copied and dropped pulses follow the selected headers, one of the two for each and none for others.
-     - ``gt_ldq`` with a buffer of 8 beats (4 pairs, the RAM in flops)
+     - ``gt_ldq`` with a buffer of 8 beats (4 pairs, the RAM in flops, whose read data is free in every cycle but the one after a read)
      - unbounded, k-induction over 4 steps with lemmas
      - Main stream beats keep data and ``tlast`` while waiting. A fragment has a header with a length field of at least 2 and without ``tlast``, and ends with ``tlast`` at or before the beat that its length gives. The prescale changes only with a settings write or in reset. The enable and select bits, the write pulse, ``ldq_axis_tready`` and reset after the first cycle are free.
 
-The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses), ``gt_ldq_chk`` (fill, buffer order, copies against a shadow of the kept beats, port handshake and reset), ``gt_ldq_writer_chk`` (two waiting pairs) and ``gt_ldq_select_chk`` (selection and admission of each header, copied and dropped pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap, the entry after a popped one included, and that every cycle without a commit write leaves the next committed L1A FIFO entry in the read-ahead stage.
+The simulator checks each property as concurrent SVA in the bound checkers, in every test that includes the unit: ``gt_l1b_events_chk`` (descriptor order, number and type, L1A classes), ``gt_evb_queue_chk``, ``gt_l1b_slots_chk`` (ring order, broadcast event, flags before the broadcast), ``gt_rin_chk``, ``gt_evb_fifo_chk`` (beat data against a shadow of the writes, base, occupancy, room), ``gt_evb_slots_chk`` (decision and release bounds), ``gt_evb_out_chk`` (pop bound, two-beat fragments back to back), ``gt_tcd_chk``, ``gt_clu_chk`` (seed rule, seeds apart, positions, count, unused positions, words of the listed towers) ``gt_cal_chk`` (pending record, mark, test pulse, counter pulses), ``gt_ldq_chk`` (fill, buffer order, copies against a shadow of the kept beats, port handshake and reset), ``gt_ldq_writer_chk`` (two waiting pairs), ``gt_ldq_reader_chk`` (RAM output used only in the cycle after a read) and ``gt_ldq_select_chk`` (selection and admission of each header, copied and dropped pulses). The checker of ``gt_l1b_events`` also asserts that a ready head is shown in the descriptor register without a cycle's gap, the entry after a popped one included, and that every cycle without a commit write leaves the next committed L1A FIFO entry in the read-ahead stage.
 
 Flags before the broadcast
 --------------------------
@@ -142,7 +142,7 @@ Local-DAQ buffer
 
 Pairs are numbered by two counters with a wrap bit, one of the pairs closed by the copies and one of the pairs released on the port. A free input picks one beat as it is transferred. When its fragment is admitted, the harness records the number of its pair and its half, and checks its four words and ``ldq_axis_tlast`` when the port sends that half of that pair. A beat of a fragment that is not admitted must not be kept by the unit. Since the pick is free, the checks hold for every beat, so the local stream is exactly the sequence of admitted beats and a dropped fragment leaves nothing. Reset is a free input after the first cycle, so the proof includes resets in mid-traffic.
 
-The lemmas tie the harness to the RTL: the tap register, the prescale countdown against the count modulo the prescale of the cycle before, the copy in progress with its position and the pairs of its reservation not yet begun, the free of a cut copy, the fill and room counters against the pairs in flight and the reservation not yet closed, the waiting pairs and the write and read counters against the pair numbers, and the prefetched pair, the current pair and the port register against the pairs released and the word on the port. The tracked beat is followed through the tap register, the even-beat register, a waiting entry, the RAM, the RAM output, the current-pair register and the port register, each time with its end bits. Over 3 steps the induction fails on the limit of two waiting pairs, from a state that cannot be reached, and over 4 steps it closes without a lemma for that limit.
+The lemmas tie the harness to the RTL: the tap register, the prescale countdown against the count modulo the prescale of the cycle before, the copy in progress with its position and the pairs of its reservation not yet begun, the free of a cut copy, the fill and room counters against the pairs in flight and the reservation not yet closed, the waiting pairs and the write and read counters against the pair numbers, and the fetched or next pair, the current pair and the port register against the pairs released and the word on the port. The tracked beat is followed through the tap register, the even-beat register, a waiting entry, the RAM, the RAM output in the cycle after its read, the next-pair register, the current-pair register and the port register, each time with its end bits. The harness is read with ``FORMAL`` defined and ``SYNTHESIS`` undefined, which the front end otherwise defines, so the flop form of the RAM wrapper gives a free value in every other cycle, and the wrapper's flag of the read in the cycle before is tied to the reader's fetch flag by a lemma. Over 3 steps the induction fails on the limit of two waiting pairs, from a state that cannot be reached, and over 4 steps it closes without a lemma for that limit.
 
 The cover run reaches a drop of a fragment that would fit the empty buffer, a settings write in the decision cycle of a physics normal header, a fragment of exactly the room left admitted, a cut copy that frees part of its reservation, two pairs waiting for their write slots, a reset while a copy is in progress and a word waits on the port, words in consecutive cycles across a fragment boundary, and the tracked beat sent as a low half and as the high half of a trailer.
 
@@ -232,4 +232,4 @@ With the L1A FIFO read two entries ahead of the descriptor register, the proofs 
 
 ``cal_record``, ``cal_pulse``, ``cal_counters`` and ``cal_cover`` were added later and run on their own with ``make formal ONLY=cal_*``. Each took 1 to 3 s. The first two are k-induction over 12 steps with lemmas that tie the harness to the unit: the firings not yet decided against the pending bit, the harness's calibration crossing against the record, the look-ahead compare and the mark registers, the orbit countdown and firing-orbit flag, the command register against the start and stop pulses, and the timing unit before its first strobe. ``cal_counters`` is proved by PDR. The cover run reached a firing, a calibration L1A, a missed pulse, a skipped firing and the end of a sequence in 7 to 9 steps. On copies of the RTL, ``cal_record`` fails for a firing that ignores a pending record, and ``cal_pulse`` fails for a firing in the decision that takes a stop and for an orbit countdown that ends one orbit early.
 
-``ldq`` and ``ldq_cover`` were added later and run on their own with ``make formal ONLY=ldq,ldq_cover``, two at a time, on the 8-core machine at a load average of 10 to 16. The proof took 4 to 7 s and the cover run 13 to 22 s, which reached its cases in 5 to 18 steps. A bounded check of the same harness over 20 steps from reset, lemmas included, took 97 to 107 s and passed. On copies of the RTL, a bounded check of 12 to 20 steps with the lemmas left out (parameter ``LEMMAS`` 0) fails on a property for each of these faults: a header of exactly the room left dropped, a selected fragment without room kept, the prescale count reloaded one too high, the halves of a pair swapped in the waiting entry, the reservation of a cut copy counted down on odd beats, a read of a pair not yet written, ``ldq_axis_tlast`` on word 7 of every pair, a pair released while its last word waits, the port register loaded under backpressure, and a dropped pulse for an unselected header. No fault of the RTL was found.
+``ldq`` and ``ldq_cover`` were added later and run on their own with ``make formal ONLY=ldq,ldq_cover``, two at a time, on the 8-core machine at a load average of 10 to 16. The proof took 4 to 7 s and the cover run 13 to 22 s, which reached its cases in 5 to 18 steps. With the reader's next-pair register and the RAM's read data free outside the cycle after a read, the proof closes at the same depth of 4 steps in 13 s and the cover run takes 22 to 39 s and reaches its cases in 5 to 18 steps, at a load average of about 25. A bounded check of the same harness over 20 steps from reset, lemmas included, took 97 to 107 s and passed. On copies of the RTL, a bounded check of 12 to 20 steps with the lemmas left out (parameter ``LEMMAS`` 0) fails on a property for each of these faults: a header of exactly the room left dropped, a selected fragment without room kept, the prescale count reloaded one too high, the halves of a pair swapped in the waiting entry, the reservation of a cut copy counted down on odd beats, a read of a pair not yet written, ``ldq_axis_tlast`` on word 7 of every pair, a pair released while its last word waits, the port register loaded under backpressure, and a dropped pulse for an unselected header. No fault of the RTL was found.
