@@ -194,8 +194,8 @@ module gt_evb_fifo_fv
     end
   end
 
-  // The RAM is cut from the proof. Its read data are free except for a read
-  // of the tracked row, which returns the last data written to it.
+  // The RAM is cut from the proof. Its read data are free except in the cycle
+  // after a read of the tracked row, which returns the last data written to it.
   logic ram_read_q;
   logic [ROW_PTR_W-1:0] ram_read_row_q;
   always_ff @(posedge clk) begin
@@ -209,18 +209,9 @@ module gt_evb_fifo_fv
     end
   end
 
-  logic model_row_q;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      model_row_q <= 1'b0;
-    end else if (u_fifo.ram_read && !write) begin
-      model_row_q <= 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
-      assume (!(model_row_q && ram_read_row_q == track_row && track_q != TRACK_NONE && written_q)
+      assume (!(ram_read_q && ram_read_row_q == track_row && track_q != TRACK_NONE && written_q)
               || (position_q[0] ? u_fifo.ram_rdata[ROW_W-1:BEAT_W]
                                 : u_fifo.ram_rdata[BEAT_W-1:0]) == data_q);
     end
@@ -269,7 +260,7 @@ module gt_evb_fifo_fv
       assert (fetched == BEAT_PTR_W'(out_count + u_fifo.out_inflight));
       assert (32'(out_count) + 32'(u_fifo.out_inflight) <= OUT_BUFFER_BEATS);
       assert (u_fifo.out_write_q == OUT_PTR_W'(u_fifo.out_read_q + out_count));
-      assert (!u_fifo.fetch_q || (model_row_q && ram_read_q
+      assert (!u_fifo.fetch_q || (ram_read_q
                                   && ram_read_row_q == ROW_PTR_W'((taken_q + out_count) >> 1)
                                   && u_fifo.fetch_low_q == !(taken_q[0] ^ out_count[0])
                                   && (!u_fifo.fetch_two_q || u_fifo.fetch_low_q)));
