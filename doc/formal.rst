@@ -5,6 +5,8 @@ The proofs check, with SymbiYosys, the rules of the readout path that random sim
 
 A harness follows one symbolic item rather than keeping a full scoreboard. The item is chosen by a free input (one L1A, one beat of a block, one queue entry) or is an arbitrary constant, so a proof holds for every item. Flops start from any value, and the first cycle of every trace is a reset.
 
+A RAM promises its read data only in the cycle after a read, and the proofs give a unit no more than that. The harnesses read the RTL with ``-U SYNTHESIS -D FORMAL``. Both options are needed, because the reader defines ``SYNTHESIS`` by default and ``gt_ram_sp`` tests it before ``FORMAL``. The flop form of the wrapper then shows its read register in the cycle after a read and a free value in every other cycle. ``ldq`` (a buffer of 8 beats) and the ``l1b_order`` and ``l1b_order_cover`` tasks (an L1A FIFO of 2 entries, whose read data the harness cuts and models) hold a RAM in the flop form. The other RAMs of the proofs are built from macros, whose models give an unknown value after a cycle without a read, and the proof takes that value as free too. Where a harness cuts the read data of a macro RAM to keep the model small, the data are free in every cycle (``l1b_flags`` and the proof of mutant m31), equal in the product and the mutant (mutant m80), or equal to the harness's model of the tracked row only in the cycle after its read (``evb_fifo``).
+
 Unbounded proofs use k-induction (``smtbmc`` with Bitwuzla or Yices) or property-directed reachability (``abc pdr``). Where k-induction needs them, a harness adds lemmas that tie its own state to the RTL state, and each lemma is proved together with the property. Every harness also has a cover run, which shows that the assumptions leave the interesting cases reachable.
 
 Running
@@ -233,3 +235,5 @@ With the L1A FIFO read two entries ahead of the descriptor register, the proofs 
 ``cal_record``, ``cal_pulse``, ``cal_counters`` and ``cal_cover`` were added later and run on their own with ``make formal ONLY=cal_*``. Each took 1 to 3 s. The first two are k-induction over 12 steps with lemmas that tie the harness to the unit: the firings not yet decided against the pending bit, the harness's calibration crossing against the record, the look-ahead compare and the mark registers, the orbit countdown and firing-orbit flag, the command register against the start and stop pulses, and the timing unit before its first strobe. ``cal_counters`` is proved by PDR. The cover run reached a firing, a calibration L1A, a missed pulse, a skipped firing and the end of a sequence in 7 to 9 steps. On copies of the RTL, ``cal_record`` fails for a firing that ignores a pending record, and ``cal_pulse`` fails for a firing in the decision that takes a stop and for an orbit countdown that ends one orbit early.
 
 ``ldq`` and ``ldq_cover`` were added later and run on their own with ``make formal ONLY=ldq,ldq_cover``, two at a time, on the 8-core machine at a load average of 10 to 16. The proof took 4 to 7 s and the cover run 13 to 22 s, which reached its cases in 5 to 18 steps. A bounded check of the same harness over 20 steps from reset, lemmas included, took 97 to 107 s and passed. On copies of the RTL, a bounded check of 12 to 20 steps with the lemmas left out (parameter ``LEMMAS`` 0) fails on a property for each of these faults: a header of exactly the room left dropped, a selected fragment without room kept, the prescale count reloaded one too high, the halves of a pair swapped in the waiting entry, the reservation of a cut copy counted down on odd beats, a read of a pair not yet written, ``ldq_axis_tlast`` on word 7 of every pair, a pair released while its last word waits, the port register loaded under backpressure, and a dropped pulse for an unselected header. No fault of the RTL was found.
+
+With the RAM wrapper read in this way, every proof other than ``ldq``, ``ldq_cover`` and the three tasks of ``l1b_order.sby`` was run again with ``formal/run.py`` two at a time, at a load average of 13 to 23. All passed. ``evb_fifo`` took 9.6 s with its RAM model limited to the cycle after a read, the cover run of ``evb_slots`` 151 s, the cover run of ``l1b_flags`` 107 s and ``clu_cand`` 58 s, and the other proofs took 1 to 41 s. The 11 mutant proofs of ``dv/mutants/proven.tsv`` were run with ``dv/mutants/prove.py -j 2`` and all were proved, in 3 min 22 s of wall time.
