@@ -140,6 +140,7 @@ module gt_bxa
       .csr_bxa_hist_start (csr_bxa_hist_start),
       .capture            (capture),
       .csr_bxa_apply      (csr_bxa_apply),
+      .bx_offset          (csr_bxa_timing_cfg.bx_offset),
       .hist_busy          (hist_busy),
       .bxa_csr_hist_status(bxa_csr_hist_status),
       .bxa_csr_delay_write(bxa_csr_delay_write),

@@ -15,6 +15,7 @@ module gt_bxa_gap
     input  logic                                            csr_bxa_hist_start,
     input  logic                                            capture,
     input  logic                                            csr_bxa_apply,
+    input  logic            [     BUNCH_W-1:0]              bx_offset,
     input  logic                                            hist_busy,
     output gt_hist_status_t                                 bxa_csr_hist_status,
     output logic                                            bxa_csr_delay_write,
@@ -106,12 +107,15 @@ module gt_bxa_gap
   // cycles after that capture, so an apply in between has missed them and
   // they are applied with the write instead. The strobe comes a cycle after
   // the apply, so the one seen in the capture cycle is the apply just before
-  // a capture in phase 1, which the ports place after that capture.
+  // a capture in phase 1, which the ports place after that capture. With a
+  // bunch offset of 0 that capture is the BC0-tagged crossing and has read
+  // the old delays, so its apply is not counted and the delays wait in
+  // staging for the next BC0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_seen_q <= 1'b0;
     end else if (capture) begin
-      apply_seen_q <= csr_bxa_apply;
+      apply_seen_q <= csr_bxa_apply && (bx_offset != '0);
     end else if (csr_bxa_apply) begin
       apply_seen_q <= 1'b1;
     end
