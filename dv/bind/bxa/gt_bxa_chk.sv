@@ -6,6 +6,7 @@ module gt_bxa_chk
     input gt_link_rec_t [NUM_LINKS-1:0] lrx_bxa_rec,
     input logic         [NUM_LINKS-1:0] lrx_bxa_rec_valid,
     input logic                         bxa_capture,
+    input logic         [  PHASE_W-1:0] capture_phase,
     input logic                         bxa_tpg_valid,
     input logic                         aligned_bc0_tag,
     input logic         [  BUNCH_W-1:0] aligned_bunch,
@@ -19,6 +20,8 @@ module gt_bxa_chk
 
   // cycles from the capture that ends a run to its delay write
   localparam int unsigned ResultLatency = 8;
+  // cycles from a capture to its aligned crossing
+  localparam int unsigned AlignedLatency = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -39,7 +42,7 @@ module gt_bxa_chk
   else $error("captures less than a crossing apart");
 
   aligned_offset_a :
-  assert property (started_q |-> bxa_tpg_valid == $past(bxa_capture, 2))
+  assert property (started_q |-> bxa_tpg_valid == $past(bxa_capture, AlignedLatency))
   else $error("aligned crossing not two cycles after its capture");
 
   mismatch_valid_a :
@@ -69,6 +72,20 @@ module gt_bxa_chk
   assert property (bxa_csr_delay_apply |-> bxa_csr_delay_write)
   else $error("late apply of the delays without their write");
 
+  // A capture that ends a run and carries the BC0 tag has read the old
+  // delays, so applying its result before the next BC0 would report delays
+  // that are not in force. Capture phase 0 is left out, because it needs a
+  // bunch offset of at least 1 and the tag then never falls on that capture.
+  logic aligned_tagged;
+  logic capture_nonzero_phase;
+  assign aligned_tagged = bxa_tpg_valid && aligned_bc0_tag;
+  assign capture_nonzero_phase = bxa_capture && capture_phase != '0;
+
+  late_apply_tag_a :
+  assert property (capture_nonzero_phase ##AlignedLatency aligned_tagged
+                   |-> ##(ResultLatency - AlignedLatency) !bxa_csr_delay_apply)
+  else $error("late apply of the delays after the BC0-tagged crossing of their run's last capture");
+
 endmodule
 
 bind gt_bxa gt_bxa_chk u_gt_bxa_chk (
@@ -77,6 +94,7 @@ bind gt_bxa gt_bxa_chk u_gt_bxa_chk (
     .lrx_bxa_rec        (lrx_bxa_rec),
     .lrx_bxa_rec_valid  (lrx_bxa_rec_valid),
     .bxa_capture        (bxa_capture),
+    .capture_phase      (csr_bxa_timing_cfg.capture_phase),
     .bxa_tpg_valid      (bxa_tpg_valid),
     .aligned_bc0_tag    (bxa_tpg_aligned.bc0_tag),
     .aligned_bunch      (bxa_tpg_aligned.bunch),
