@@ -136,7 +136,7 @@ Occupancy histogram
 
 gt_bxa updates the histogram in a pipeline beside the delay rings. The occupancy of every link and the ``HIST_MASK`` settings are taken at ``C``, and the crossing tag at ``C + 1``. In that cycle the window start and the mask start are reduced modulo the orbit length by a restoring division of six quotient bits, which covers orbit lengths of 64 to 4,096, and registered at ``C + 2``. This is the longest path of the unit. Synthesis of gt_bxa alone times it from the orbit-length port, with the port budget of the unit tops, at 244 ps of slack at the slow corner. The window index and the masked bit are formed side by side with one subtract, wrap and compare each, and registered at ``C + 3``. A masked capture enters ``C + 4`` with the occupancy of every link cleared. The RAM is read at ``C + 4`` and written at ``C + 6``, so two captures, which are at least eight cycles apart, never meet on its single port. The gap detectors take the updated counts at ``C + 6``, and the capture that ends a run has its phases at ``C + 7`` and its auto-align delays written to the staging copies at ``C + 8``.
 
-A window that ends at the last bunch of the orbit ends less than a crossing before the next BC0, so the apply of that BC0 can come before the delays are staged. gt_csr gives gt_bxa a strobe one cycle after every apply, and gt_bxa notes the strobes from the capture that ends the run on. A strobe in the capture cycle itself stands for an apply in the cycle before, which the ports place after a capture in phase 1. When an apply has passed, the delay write carries ``bxa_csr_delay_apply`` and gt_csr loads the delays into the active and last-applied copies and the configuration register with the write. gt_csr does the same for a write in the apply cycle or the cycle after it, which the flag cannot cover because the strobe is a cycle late. The delays reach the ring at ``C + 9``, the read of the earliest BC0-tagged crossing (``BX_OFFSET`` 0 and a capture phase of 1 or more), so the trigger path changes at that crossing as if the delays had been staged in time. The one exception is a window that ends at bunch 0 with ``CAPTURE_PHASE`` 1 and ``BX_OFFSET`` 0, whose last capture is itself the BC0-tagged crossing and still uses the delays in use before. Only the active copies read over APB change later than the apply cycle, by up to nine cycles, and ``HIST_STATUS.APPLIED`` is then set together with ``DONE``. A run that ends earlier in the orbit stages its delays before the apply as usual.
+A window that ends at the last bunch of the orbit ends less than a crossing before the next BC0, so the apply of that BC0 can come before the delays are staged. gt_csr gives gt_bxa a strobe one cycle after every apply, and gt_bxa notes the strobes from the capture that ends the run on. A strobe in the capture cycle itself stands for an apply in the cycle before, which the ports place after a capture in phase 1. It is noted only with a nonzero ``BX_OFFSET``. With ``BX_OFFSET`` 0 that capture is the BC0-tagged crossing of the apply and has read the old delays, so its result is staged without the flag and waits for the next BC0 like that of a run that ends earlier in the orbit. When an apply has passed, the delay write carries ``bxa_csr_delay_apply`` and gt_csr loads the delays into the active and last-applied copies and the configuration register with the write. gt_csr does the same for a write in the apply cycle or the cycle after it, which the flag cannot cover because the strobe is a cycle late. The delays reach the ring at ``C + 9``, the read of the earliest BC0-tagged crossing (``BX_OFFSET`` 0 and a capture phase of 1 or more), so the trigger path changes at that crossing as if the delays had been staged in time. Only the active copies read over APB change later than the apply cycle, by up to nine cycles, and ``HIST_STATUS.APPLIED`` is then set together with ``DONE``. A run that ends earlier in the orbit stages its delays before the apply as usual.
 
 Cluster finder
 ~~~~~~~~~~~~~~

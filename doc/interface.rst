@@ -282,7 +282,7 @@ During the last orbit of the run each link has a gap detector that sees its upda
 
 When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the first BC0 whose apply is not earlier than the capture that ends the run, when ``HIST_STATUS.APPLIED`` is set. An apply in the cycle of that capture counts when ``BX_OFFSET`` is at least 1, and one in an earlier cycle of the same crossing does not. The delays are staged eight cycles after that capture. When the apply comes before them, which happens only for a window that ends within a crossing of BC0, they are loaded into the active copies together with the staging write, at most nine cycles after the apply cycle, and ``APPLIED`` is set together with ``DONE``. Either way they take effect from the BC0-tagged aligned crossing of that BC0.
 
-With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is in the apply cycle of its own BC0. With ``BX_OFFSET`` of 1 or more that apply counts, and the BC0-tagged aligned crossing of that BC0, ``BX_OFFSET`` crossings later, is the first to use the new delays. With ``BX_OFFSET`` 0 the capture that ends the run is itself the BC0-tagged aligned crossing and has taken the old delays, so that apply does not count. The delays are then written to the staging copies only, eight cycles after that capture. ``DONE`` is set, while ``APPLIED`` stays clear and the active copies keep the old delays. The apply of the next BC0, one orbit later, loads the staging copies into the active copies and sets ``APPLIED``, and the delays take effect from the BC0-tagged aligned crossing of that BC0, which is its capture in the apply cycle. A write to ``LINK_DELAY0`` to ``LINK_DELAY3`` between the staging write and that apply changes the staged bytes that it writes, as for any staged word, and the apply loads the result and sets ``APPLIED`` all the same.
+With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is in the apply cycle of its own BC0. With ``BX_OFFSET`` of 1 or more the BC0-tagged aligned crossing of that BC0, ``BX_OFFSET`` crossings later, is the first to use the new delays. With ``BX_OFFSET`` 0 the capture that ends the run is itself the BC0-tagged aligned crossing and has taken the old delays, which is why that apply does not count. The delays are then written to the staging copies only, eight cycles after that capture. ``DONE`` is set, while ``APPLIED`` stays clear and the active copies keep the old delays. The apply of the next BC0, one orbit later, loads the staging copies into the active copies and sets ``APPLIED``, and the delays take effect from the BC0-tagged aligned crossing of that BC0, which is its capture in the apply cycle. A write to ``LINK_DELAY0`` to ``LINK_DELAY3`` between the staging write and that apply changes the staged bytes that it writes, as for any staged word, and the apply loads the result and sets ``APPLIED`` all the same.
 
 The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
 
