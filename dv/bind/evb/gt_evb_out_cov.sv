@@ -11,40 +11,36 @@ module gt_evb_out_cov
     input logic              m_axis_tready
 );
 
-  localparam int unsigned TypeLsb = 32 + 29;
-  localparam int unsigned IncompleteBit = 96 + 16 + 8;
   localparam int unsigned TruncatedBit = 64;
-  localparam int unsigned CandSingleBit = 96 + 16 + 10;
-  localparam int unsigned CandBadBit = 96 + 16 + 11;
-  localparam int unsigned MetEnabledBit = 96 + 16 + 13;
   localparam int unsigned SumValueW = 24;
   localparam int unsigned CandBeat = 1 + 4 + 2;
   localparam int unsigned FirstBlockBeat = CandBeat + CAND_BLOCK_BEATS;
-  localparam int unsigned VersionLsb = 32 + 25;
   localparam logic [3:0] VersionTiming = 4'd2;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  logic                 taken;
-  logic                 header;
-  logic                 trailer;
-  gt_event_type_e       kind;
-  logic                 inside_q;
-  logic                 normal_q;
-  logic           [3:0] beat_q;
-  logic                 timing_q;
-  logic                 block_header;
-  logic                 link_error;
-  logic                 met_enabled;
-  logic                 sum_beat;
+  logic                  taken;
+  logic                  header;
+  logic                  trailer;
+  gt_event_type_e        kind;
+  gt_frag_header_t       fields;
+  logic                  inside_q;
+  logic                  normal_q;
+  logic            [3:0] beat_q;
+  logic                  timing_q;
+  logic                  block_header;
+  logic                  link_error;
+  logic                  met_enabled;
+  logic                  sum_beat;
 
   // header and trailer beats as taken by the sink
   assign taken   = m_axis_tvalid && m_axis_tready;
   assign header  = taken && !inside_q;
   assign trailer = taken && m_axis_tlast;
-  assign kind    = gt_event_type_e'(m_axis_tdata[TypeLsb+:3]);
+  assign fields  = gt_frag_header_t'(m_axis_tdata);
+  assign kind    = fields.event_type;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +52,7 @@ module gt_evb_out_cov
       inside_q <= !m_axis_tlast;
       if (header) begin
         normal_q <= kind == EVENT_NORMAL;
-        timing_q <= kind == EVENT_NORMAL && m_axis_tdata[VersionLsb+:4] == VersionTiming;
+        timing_q <= kind == EVENT_NORMAL && fields.version == VersionTiming;
         beat_q   <= 4'd1;
       end else if (beat_q != '1) begin
         beat_q <= beat_q + 1'b1;
@@ -70,7 +66,7 @@ module gt_evb_out_cov
       && m_axis_tdata[31:26] == BLOCK_MARKER[7:2];
 
   // status bit 13 in a header, and beat 0 of the candidate block with a non-zero sum
-  assign met_enabled = header && m_axis_tdata[MetEnabledBit];
+  assign met_enabled = header && fields.status.met_enable;
   assign sum_beat = taken && normal_q && beat_q == 4'(CandBeat) && !m_axis_tlast
       && (m_axis_tdata[32+:SumValueW] != '0 || m_axis_tdata[64+:SumValueW] != '0);
 
@@ -95,13 +91,13 @@ module gt_evb_out_cov
   c_fragment_flushed :
   cover property (header && kind == EVENT_FLUSHED);
   c_fragment_incomplete :
-  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[IncompleteBit]);
+  cover property (header && kind == EVENT_NORMAL && fields.status.incomplete);
   c_fragment_truncated :
   cover property (trailer && m_axis_tdata[TruncatedBit]);
   c_fragment_held :
   cover property (m_axis_tvalid && !m_axis_tready);
   c_fragment_cand_bad :
-  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[CandBadBit]);
+  cover property (header && kind == EVENT_NORMAL && fields.status.cand_bad);
   c_fragment_cand_eight :
   cover property (taken && normal_q && beat_q == 4'(CandBeat) && !m_axis_tlast
                   && m_axis_tdata[31:24] == CAND_BLOCK_MARKER && m_axis_tdata[3:0] == 4'd8);
@@ -114,13 +110,13 @@ module gt_evb_out_cov
   c_fragment_met_rejected :
   cover property (met_enabled && kind == EVENT_REJECTED);
   c_fragment_met_corrected :
-  cover property (met_enabled && kind == EVENT_NORMAL && m_axis_tdata[CandSingleBit]);
+  cover property (met_enabled && kind == EVENT_NORMAL && fields.status.cand_single);
   c_fragment_met_sums :
   cover property (sum_beat);
 
   // channel timing
   c_fragment_version_two :
-  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[VersionLsb+:4] == VersionTiming);
+  cover property (header && kind == EVENT_NORMAL && fields.version == VersionTiming);
   c_fragment_version_two_link_error :
   cover property (block_header && timing_q && link_error);
   c_fragment_version_two_truncated :

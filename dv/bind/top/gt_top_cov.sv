@@ -24,28 +24,28 @@ module gt_top_cov
     input logic [NUM_TOWERS-1:0] tp_tower_mask_o
 );
 
-  localparam int unsigned TypeLsb = 32 + 29;
-  localparam int unsigned CalibrationBit = 96 + 16 + 12;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  logic                            taken;
-  logic                            header;
-  logic                            inside_q;
-  gt_event_type_e                  kind;
-  logic                            read_done;
-  logic                            l1a_strobe;
-  logic                            resync_strobe;
-  logic                            fired_q;
-  logic           [NUM_TOWERS-1:0] mask_q;
-  logic           [           3:0] status_bits;
+  logic                             taken;
+  logic                             header;
+  logic                             inside_q;
+  gt_event_type_e                   kind;
+  gt_frag_header_t                  fields;
+  logic                             read_done;
+  logic                             l1a_strobe;
+  logic                             resync_strobe;
+  logic                             fired_q;
+  logic            [NUM_TOWERS-1:0] mask_q;
+  logic            [           3:0] status_bits;
 
   // header beats as taken by the sink
   assign taken = m_axis_tvalid && m_axis_tready;
   assign header = taken && !inside_q;
-  assign kind = gt_event_type_e'(m_axis_tdata[TypeLsb+:3]);
+  assign fields = gt_frag_header_t'(m_axis_tdata);
+  assign kind = fields.event_type;
 
   // register reads as they complete
   assign read_done = psel && penable && pready && !pwrite;
@@ -71,9 +71,9 @@ module gt_top_cov
 
   // calibration fragments
   c_cal_fragment_normal :
-  cover property (header && kind == EVENT_NORMAL && m_axis_tdata[CalibrationBit]);
+  cover property (header && kind == EVENT_NORMAL && fields.status.calibration);
   c_cal_fragment_empty :
-  cover property (header && kind == EVENT_EMPTY && m_axis_tdata[CalibrationBit]);
+  cover property (header && kind == EVENT_EMPTY && fields.status.calibration);
 
   // test pulses
   c_cal_step_change :

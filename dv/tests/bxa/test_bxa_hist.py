@@ -135,10 +135,12 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
         assert write["n"] == done_at, "delay write and done in different cycles"
         assert write["out"]["delay"] == expected_delays, f"{write['out']['delay']} != {expected_delays}"
         # The run ends at a capture, and the next apply is the first in or after the cycle before
-        # it, because the fast command reaches the timing unit a cycle ahead of the capture. An
-        # apply more than a cycle before the write takes the delays as they are written, and
-        # sets APPLIED with DONE.
-        bc0 = next(e for e in bench.log if e["n"] >= end - 1 and e["strobe"] and e["cmd"] & BC0)
+        # it, because the fast command reaches the timing unit a cycle ahead of the capture. With
+        # BX_OFFSET 0 an apply in that cycle does not count, because the capture that ends the run
+        # is then its BC0-tagged crossing. An apply more than a cycle before the write takes the
+        # delays as they are written, and sets APPLIED with DONE.
+        first = end - 1 if bench.cfg["bx_offset"] else end
+        bc0 = next(e for e in bench.log if e["n"] >= first and e["strobe"] and e["cmd"] & BC0)
         late = bc0["n"] <= write["n"] - 2
         bench.late_apply = late
         assert write["out"]["delay_apply"] == int(late), "late apply flag"
@@ -253,5 +255,6 @@ async def window_end_positions(dut):
                 late.add((window_start, phase))
             assert all(f is not None for f in found), f"{label}, phase {phase}: link without a gap"
             assert delays == [3 - skew for skew in skews], f"{label}, phase {phase}: delays {delays}"
-    # an apply that passed before the write only where the run ends within a crossing of it
-    assert late == {(0, 2), (0, 7), (1, 0), (1, 1)}, f"late applies {sorted(late)}"
+    # an apply that passed before the write only where the run ends within a crossing of it, and
+    # not at the window ending at bunch 0 with capture phase 1, whose apply does not count
+    assert late == {(0, 2), (0, 7), (1, 0)}, f"late applies {sorted(late)}"
