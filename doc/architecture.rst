@@ -249,7 +249,7 @@ An L1A reads the latency buffer in phase 2 of its own crossing, and the record i
 
 A block builder starts a slot once its eight links have closed it. It reads the kept channels from the derandomizers, writes the block into its block FIFO behind a working pointer, and publishes the block only after the filter has decided the event. A reject rewinds the working pointer. The output handler follows the descriptor stream of gt_l1b in L1A order, which includes empty, lost and flushed events, and merges the header, trigger block, flag block, candidate block and the four published blocks into one fragment with a CRC-32 trailer.
 
-The inputs of the event builder come from registers of the sending units, except the meta word and the derandomizer read grant, which gt_rin forms in the cycle of the request. The descriptor register of gt_l1b holds the head of the output order of its own cycle. It is loaded from the head that the run queue and the L1A FIFO will have after the commands of the cycle, a pop included, so the next descriptor is shown in the cycle after a pop. The L1A FIFO RAM has a single port, and the commit of each L1A's record takes it for one cycle. The entries after a shown entry of the FIFO (from the head when none is shown) are read ahead into a stage of two, the RAM output and a spare register, which holds the older one. The stage reads the next committed entry in every cycle without a commit in which it has room or the descriptor register takes an entry from it. A run of two-beat fragments takes one entry every two cycles, so a commit costs the stage at most the one read it displaces, and the entry after a popped one is in the stage when the pop comes. The descriptor register holds the shown entry while the RAM output moves on. The output handler sends a header beat in the cycle it takes the descriptor (or the decision of a normal event), so two-beat fragments leave back to back. A resync turns the head into a flushed descriptor at once and the register one cycle later. The output handler takes no descriptor in a resync cycle, and a pop in that cycle belongs to a fragment whose header has already been presented. A readout input sends its close valid straight from the close register, so a close registered in the cycle before a resync reaches the event builder in the resync cycle, and the slot table drops it there.
+The inputs of the event builder come from registers of the sending units, except the meta word and the derandomizer read grant, which gt_rin forms in the cycle of the request. The descriptor register of gt_l1b holds the head of the output order of its own cycle. It is loaded from the head that the run queue and the L1A FIFO will have after the commands of the cycle, a pop included, so the next descriptor is shown in the cycle after a pop. The L1A FIFO RAM has a single port, and the commit of each L1A's record takes it for one cycle. The entries after a shown entry of the FIFO (from the head when none is shown) are read ahead into a stage of two registers. The RAM gives read data only in the cycle after the read, so every read is taken into the stage in that cycle, behind the entries already there, and the descriptor register loads only from the older register of the stage. A read in flight counts as one of the two entries. The stage reads the next committed entry in every cycle without a commit in which it has room or the descriptor register takes an entry from it. An entry committed at the head of the output order, with the FIFO otherwise empty, is shown four cycles after its commit. A run of two-beat fragments takes one entry every two cycles, so a commit costs the stage at most the one read it displaces, and the entry after a popped one is in the stage when the pop comes. The output handler sends a header beat in the cycle it takes the descriptor (or the decision of a normal event), so two-beat fragments leave back to back. A resync turns the head into a flushed descriptor at once and the register one cycle later. The output handler takes no descriptor in a resync cycle, and a pop in that cycle belongs to a fragment whose header has already been presented. A readout input sends its close valid straight from the close register, so a close registered in the cycle before a resync reaches the event builder in the resync cycle, and the slot table drops it there.
 
 The event builder keeps one channel-timing bit per slot, set from the broadcast when ``TIME_CFG.MODE`` is not 0 and written on the same edge at which the readout inputs open the slot. Every close of the slot therefore comes after it. A builder copies the bit with the link results when it starts the slot. With the bit set, the block header and the eight tower words are followed by the eight timing words, taken from the late masks of the link results, and the block length counts them. The lead words are 9 words without timing and 17 with it. Both end one word into a beat, and the timing words add exactly two beats. A block that starts on an odd beat holds the tail beat of the block before it in front of its lead words, and the row accumulator is three rows (24 words) deep to take the 21 words of that case. The filter reads the bit of the slot as it decides and queues it with the decision. The slot can be released and opened again before its fragment is sent, so the output handler takes the bit from the decision queue and never from the slot.
 

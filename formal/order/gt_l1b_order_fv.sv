@@ -362,24 +362,28 @@ module gt_l1b_order_fv
     end
   end
 
-  // The L1A FIFO RAM is cut from the proof and modeled here for the fields
-  // that steer the output, the event number and type of every entry.
+  // Event number and type of every L1A FIFO entry, for the lemmas. The
+  // order check reads the RAM in its flop form, whose read data is free in
+  // every cycle but the one after a read. The class check has the 64-entry
+  // FIFO, which takes the macro form, so its RAM output is cut and gets
+  // these two fields of the word read in the cycle after a read only.
   logic ram_write;
   logic ram_read;
+  logic ram_read_q;
   logic [FifoEntryAddrW-1:0] ram_addr;
   gt_frag_desc_t ram_wdata;
   gt_frag_desc_t ram_rdata;
   logic [EVENT_W-1:0] stored_number_q[FIFO_DEPTH];
   gt_event_type_e stored_type_q[FIFO_DEPTH];
   logic [FifoEntryAddrW-1:0] read_addr_q;
-  logic [FifoEntryAddrW-1:0] spare_index;
+  logic [FifoEntryAddrW-1:0] ahead_index;
 
   assign ram_write = u_events.commit;
   assign ram_read  = u_events.fetch && !u_events.commit;
   assign ram_addr  = u_events.fifo_addr;
   assign ram_wdata = u_events.commit_desc;
   assign ram_rdata = gt_frag_desc_t'(u_events.fifo_rdata);
-  assign spare_index = u_events.read_ptr_q + FifoEntryAddrW'(u_events.head_held_q);
+  assign ahead_index = u_events.read_ptr_q + FifoEntryAddrW'(u_events.head_held_q);
 
   always_ff @(posedge clk) begin
     if (ram_write) begin
@@ -391,10 +395,20 @@ module gt_l1b_order_fv
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assume (ram_rdata.event_number == stored_number_q[read_addr_q]);
-      assume (ram_rdata.event_type == stored_type_q[read_addr_q]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_read_q <= 1'b0;
+    end else begin
+      ram_read_q <= ram_read;
+    end
+  end
+
+  if (CHECK == 1) begin : g_ram_model
+    always @(posedge clk) begin
+      if (rst_n && ram_read_q) begin
+        assume (ram_rdata.event_number == stored_number_q[read_addr_q]);
+        assume (ram_rdata.event_type == stored_type_q[read_addr_q]);
+      end
     end
   end
 
@@ -549,15 +563,21 @@ module gt_l1b_order_fv
         assert (u_events.commit_ptr_q == FifoEntryAddrW'(u_events.read_ptr_q
               + FifoEntryAddrW'(u_events.fifo_count_q - FifoCountW'(pending_count))));
         assert (!u_events.head_held_q || u_events.fifo_count_q > FifoCountW'(pending_count));
-        // read-ahead stage, the spare register older than the RAM output
-        assert (!u_events.spare_loaded_q
-              || (u_events.fifo_committed > FifoCountW'(u_events.head_held_q)
-                  && u_events.spare_q.event_number == stored_number_q[spare_index]
-                  && u_events.spare_q.event_type == stored_type_q[spare_index]));
-        assert (!u_events.ram_loaded_q
-              || (read_addr_q == FifoEntryAddrW'(spare_index + FifoEntryAddrW'(u_events.spare_loaded_q))
+        // read-ahead stage, the loaded registers in order and then the read in flight
+        assert (u_events.ahead_count <= 2'd2);
+        assert (u_events.fetched_q == ram_read_q);
+        for (int position = 0; position < 2; position++) begin
+          assert (!(2'(position) < u_events.ahead_loaded_q)
+                || (u_events.fifo_committed > FifoCountW'(u_events.head_held_q) + FifoCountW'(position)
+                    && u_events.ahead_q[position].event_number
+                       == stored_number_q[FifoEntryAddrW'(ahead_index + FifoEntryAddrW'(position))]
+                    && u_events.ahead_q[position].event_type
+                       == stored_type_q[FifoEntryAddrW'(ahead_index + FifoEntryAddrW'(position))]));
+        end
+        assert (!u_events.fetched_q
+              || (read_addr_q == FifoEntryAddrW'(ahead_index + FifoEntryAddrW'(u_events.ahead_loaded_q))
                   && u_events.fifo_committed > FifoCountW'(u_events.head_held_q)
-                                               + FifoCountW'(u_events.spare_loaded_q)));
+                                               + FifoCountW'(u_events.ahead_loaded_q)));
         for (int index = 0; index < FIFO_DEPTH; index++) begin
           assert (!(FifoCountW'(FifoEntryAddrW'(FifoEntryAddrW'(index) - u_events.read_ptr_q))
                   < u_events.fifo_count_q - FifoCountW'(pending_count))

@@ -1,3 +1,7 @@
+# The latency-buffer parts and the 64-entry L1A FIFO take the macro form,
+# too large for the proof, so their read data is cut to a value that is free
+# in every cycle, and the properties are proved for any value of it.
+
 [tasks]
 prove
 cover

@@ -59,6 +59,7 @@ module gt_l1b_events
   localparam int unsigned PendingCountW = PENDING_PTR_W + 1;
   localparam int unsigned OwedW = 4;
   localparam int unsigned DescW = $bits(gt_frag_desc_t);
+  localparam int unsigned AheadDepth = 2;
 
   typedef logic [OwedW-1:0] owed_t;
 
@@ -111,16 +112,15 @@ module gt_l1b_events
   logic [DescW-1:0] fifo_rdata;
   gt_frag_desc_t fifo_desc;
 
-  // read-ahead stage, the RAM output and a spare register, after the held head
-  logic ram_loaded_q;
-  logic spare_loaded_q;
-  gt_frag_desc_t spare_q;
+  // read-ahead stage, two registers after the held head and a read in flight
+  logic fetched_q;
+  logic [1:0] ahead_loaded_q;
+  gt_frag_desc_t [AheadDepth-1:0] ahead_q;
   logic [1:0] ahead_count;
   logic [FifoEntryAddrW-1:0] ahead_offset;
   logic ahead_take;
-  logic ram_taken;
-  logic ram_kept;
-  logic spare_kept;
+  logic ahead_capture;
+  logic [1:0] ahead_kept;
   gt_frag_desc_t ahead_first;
 
   // head of this cycle, head of the next and the output register
@@ -296,12 +296,13 @@ module gt_l1b_events
 
   // FIFO records, written in L1A order. The read-ahead stage holds up to two
   // committed entries after the head held in the register (from the head
-  // when none is held), so a commit write that takes the RAM port for a
-  // cycle never leaves the entry after a popped one unread.
+  // when none is held), counting a read in flight, so a commit write that
+  // takes the RAM port for a cycle never leaves the entry after a popped one
+  // unread.
   assign fifo_committed = fifo_count_q - FifoCountW'(pending_count_q);
-  assign ahead_count = 2'(ram_loaded_q) + 2'(spare_loaded_q);
+  assign ahead_count = ahead_loaded_q + 2'(fetched_q);
   assign ahead_offset = FifoEntryAddrW'(head_held_q) + FifoEntryAddrW'(ahead_count);
-  assign fetch = !flush && !commit && (!(ram_loaded_q && spare_loaded_q) || ahead_take)
+  assign fetch = !flush && !commit && ((ahead_count != 2'(AheadDepth)) || ahead_take)
       && (fifo_committed > FifoCountW'(head_held_q) + FifoCountW'(ahead_count));
 
   always_comb begin
@@ -339,7 +340,7 @@ module gt_l1b_events
   assign fifo_count_next = flush ? FifoCountW'(l1a_accept)
       : fifo_count_q + FifoCountW'(l1a_accept) - FifoCountW'(fifo_pop);
   assign next_own = !runs_events_next_flushed && (fifo_count_next != '0);
-  assign next_own_ready = !flush && ((fifo_pop || !head_held_q) ? (ahead_count != '0) : 1'b1);
+  assign next_own_ready = !flush && ((fifo_pop || !head_held_q) ? (ahead_loaded_q != '0) : 1'b1);
   assign next_own_desc = (fifo_pop || !head_held_q) ? ahead_first : desc_q;
   assign next_valid = runs_events_next_valid && (!next_own || next_own_ready);
 
@@ -416,34 +417,43 @@ module gt_l1b_events
     end
   end
 
-  // Read-ahead stage. With both loaded the spare register holds the older
-  // entry. The register takes the RAM output when a new read would replace an
-  // entry that is not leaving.
-  assign ahead_first = spare_loaded_q ? spare_q : fifo_desc;
+  // Read-ahead stage. The RAM gives read data only in the cycle after the
+  // read, so every read is taken into the registers in that cycle, behind
+  // the entries already there. The oldest entry is always in the first one.
+  assign ahead_first = ahead_q[0];
   assign ahead_take = next_valid && next_own && (fifo_pop || !head_held_q);
-  assign ram_taken = ahead_take && !spare_loaded_q;
-  assign ram_kept = ram_loaded_q && !ram_taken;
-  assign spare_kept = spare_loaded_q && !ahead_take;
+  assign ahead_capture = fetched_q && !flush;
+  assign ahead_kept = ahead_loaded_q - 2'(ahead_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_loaded_q   <= 1'b0;
-      spare_loaded_q <= 1'b0;
+      fetched_q <= 1'b0;
+    end else begin
+      fetched_q <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_loaded_q <= '0;
     end else if (flush) begin
-      ram_loaded_q   <= 1'b0;
-      spare_loaded_q <= 1'b0;
-    end else if (fetch) begin
-      ram_loaded_q   <= 1'b1;
-      spare_loaded_q <= ram_kept || spare_kept;
-    end else if (ahead_take) begin
-      ram_loaded_q   <= ram_kept;
-      spare_loaded_q <= 1'b0;
+      ahead_loaded_q <= '0;
+    end else if (ahead_take || ahead_capture) begin
+      ahead_loaded_q <= ahead_kept + 2'(ahead_capture);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fetch && ram_kept) begin
-      spare_q <= fifo_desc;
+    if (ahead_take && (ahead_loaded_q == 2'(AheadDepth))) begin
+      ahead_q[0] <= ahead_q[1];
+    end else if (ahead_capture && (ahead_kept == 2'd0)) begin
+      ahead_q[0] <= fifo_desc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead_capture && (ahead_kept == 2'd1)) begin
+      ahead_q[1] <= fifo_desc;
     end
   end
 

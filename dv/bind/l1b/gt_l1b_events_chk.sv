@@ -27,8 +27,11 @@ module gt_l1b_events_chk
     input gt_cal_outcome_t                    cal_outcome,
     input logic                               show_fifo,
     input logic            [             1:0] ahead_count,
-    input logic                               ram_kept,
-    input logic                               spare_kept,
+    input logic            [             1:0] ahead_loaded,
+    input logic                               ahead_take,
+    input logic                               ahead_capture,
+    input logic            [     EVENT_W-1:0] ram_number,
+    input gt_event_type_e                     ram_type,
     input logic                               head_held,
     input gt_frag_desc_t                      desc,
     input logic                               desc_valid,
@@ -103,7 +106,7 @@ module gt_l1b_events_chk
   // ready at the head once the register or the read-ahead stage holds it.
   logic head_valid;
 
-  assign head_valid = runs_valid && (!show_fifo || head_held || ahead_count != '0);
+  assign head_valid = runs_valid && (!show_fifo || head_held || ahead_loaded != '0);
 
   gt_frag_desc_t desc_unmarked;
 
@@ -138,7 +141,7 @@ module gt_l1b_events_chk
     if (!rst_n) begin
       at_hand_q <= 1'b0;
     end else begin
-      at_hand_q <= !flush && ((head_held && !fifo_pop) || ahead_count != '0);
+      at_hand_q <= !flush && ((head_held && !fifo_pop) || ahead_loaded != '0);
     end
   end
 
@@ -150,7 +153,8 @@ module gt_l1b_events_chk
   else $error("ready head not shown");
 
   // A commit write costs the read-ahead at most the one read it displaces,
-  // so every cycle without one leaves the next committed entry at hand.
+  // so every cycle without one leaves the next committed entry read or at
+  // hand.
   ahead_filled_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q && !flush && !commit |=> ahead_count != '0
@@ -164,8 +168,32 @@ module gt_l1b_events_chk
   else $error("held L1A FIFO head and shown descriptor disagree");
 
   ahead_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !(ram_kept && spare_kept))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch |-> ahead_count - 2'(ahead_take) < 2'd2)
   else $error("L1A FIFO read with the read-ahead stage full");
+
+  ahead_loaded_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> ahead_count <= 2'd2)
+  else $error("read-ahead stage holds more than two entries");
+
+  // The RAM promises read data only in the cycle after a read, so the stage
+  // takes it in that cycle and in no other.
+  ahead_capture_after_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && ahead_capture |-> $past(
+      fetch && !commit
+  ))
+  else $error("read-ahead stage took L1A FIFO RAM data outside the cycle after a read");
+
+  ahead_capture_every_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && fetch && !commit && !flush |=> ahead_capture || flush)
+  else $error("L1A FIFO read data not taken in the cycle after the read");
+
+  ahead_capture_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_capture |-> !$isunknown(
+      {ram_number, ram_type}
+  ))
+  else $error("read-ahead stage took unknown L1A FIFO RAM data");
 
   ahead_committed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,8 +380,11 @@ bind gt_l1b_events gt_l1b_events_chk #(
     .cal_outcome    (l1b_cal_outcome),
     .show_fifo      (show_fifo),
     .ahead_count    (ahead_count),
-    .ram_kept       (ram_kept),
-    .spare_kept     (spare_kept),
+    .ahead_loaded   (ahead_loaded_q),
+    .ahead_take     (ahead_take),
+    .ahead_capture  (ahead_capture),
+    .ram_number     (fifo_desc.event_number),
+    .ram_type       (fifo_desc.event_type),
     .head_held      (head_held_q),
     .desc           (l1b_evb_desc),
     .desc_valid     (l1b_evb_desc_valid),
