@@ -5,7 +5,7 @@ The proofs check, with SymbiYosys, the rules of the readout path that random sim
 
 A harness follows one symbolic item rather than keeping a full scoreboard. The item is chosen by a free input (one L1A, one beat of a block, one queue entry) or is an arbitrary constant, so a proof holds for every item. Flops start from any value, and the first cycle of every trace is a reset.
 
-A RAM promises its read data only in the cycle after a read, and the proofs give a unit no more than that. The harnesses read the RTL with ``-U SYNTHESIS -D FORMAL``. Both options are needed, because the reader defines ``SYNTHESIS`` by default and ``gt_ram_sp`` tests it before ``FORMAL``. The flop form of the wrapper then shows its read register in the cycle after a read and a free value in every other cycle. ``ldq`` (a buffer of 8 beats) and the ``l1b_order`` and ``l1b_order_cover`` tasks (an L1A FIFO of 2 entries, whose read data the harness cuts and models) hold a RAM in the flop form. The other RAMs of the proofs are built from macros, whose models give an unknown value after a cycle without a read, and the proof takes that value as free too. Where a harness cuts the read data of a macro RAM to keep the model small, the data are free in every cycle (``l1b_flags`` and the proof of mutant m31), equal in the product and the mutant (mutant m80), or equal to the harness's model of the tracked row only in the cycle after its read (``evb_fifo``).
+A RAM promises its read data only in the cycle after a read, and the proofs give a unit no more than that. The harnesses read the RTL with ``FORMAL`` defined. The reader defines ``SYNTHESIS`` as well, so ``gt_ram_sp`` tests ``FORMAL`` first. The flop form of the wrapper then shows its read register in the cycle after a read and a free value in every other cycle. ``ldq`` (a buffer of 8 beats) and the ``l1b_order`` and ``l1b_order_cover`` tasks (an L1A FIFO of 2 entries) hold a RAM in the flop form. The other RAMs of the proofs are built from macros, whose models give an unknown value after a cycle without a read, and the proof takes that value as free too. Where a harness cuts the read data of a macro RAM to keep the model small, the data are free in every cycle (``l1b_flags`` and the proof of mutant m31), equal in the product and the mutant (mutant m80), or equal to the harness's model of the tracked row only in the cycle after its read (``evb_fifo``).
 
 Unbounded proofs use k-induction (``smtbmc`` with Bitwuzla or Yices) or property-directed reachability (``abc pdr``). Where k-induction needs them, a harness adds lemmas that tie its own state to the RTL state, and each lemma is proved together with the property. Every harness also has a cover run, which shows that the assumptions leave the interesting cases reachable.
 
@@ -28,12 +28,12 @@ Proofs
      - Assumptions
    * - ``l1b_order``
      - The tracked L1A gives exactly one descriptor, in its place among the pending L1As, with its own event number (unless its run is marked renumbered) and the type that its class and any later resync give it. An L1A away from a crossing start, which only a misplaced strobe gives, is expected as an empty event unless it is lost or flushed. No descriptor is shown without a pending L1A.
-     - ``gt_tcd``, ``gt_l1b_events`` and ``gt_l1b_runs`` with an L1A FIFO of 2 entries and a run queue of 2 runs, the record lookups of the latency buffer left free and the L1A FIFO RAM replaced by a model of its event number and type fields
+     - ``gt_tcd``, ``gt_l1b_events`` and ``gt_l1b_runs`` with an L1A FIFO of 2 entries and a run queue of 2 runs, the record lookups of the latency buffer left free and the L1A FIFO RAM in its flop form, with read data free except in the cycle after a read
      - bounded, 14 cycles
      - The output handler pops only a shown descriptor. The strobe and fast-command inputs of the timing unit are free, so L1A, resync and ECR come in any cycle that the timing unit gives them. The configuration, the trigger-path records, the slot ring's free report and slot, and the occupancies of the slot ring and the event builder are free as well.
    * - ``l1b_classes``
      - An L1A is lost exactly when the L1A FIFO holds 64 entries or an earlier L1A since the resync was lost. Normal events, and only they, take a slot, and an L1A away from a crossing start never does. The FIFO count equals the entries held.
-     - as ``l1b_order``
+     - as ``l1b_order``, but with the L1A FIFO of 64 entries, whose RAM output is cut and given the event number and type of the word read in the cycle after a read only
      - unbounded, k-induction over 3 steps with lemmas
      - as ``l1b_order``, and a shown descriptor is still at the head of the queue. The descriptor leaves an output register loaded with the head that the queue will have after the commands of each cycle, and proving that the register and the head agree would need the L1As of every run counted in the induction. ``l1b_order`` and the checker of ``gt_l1b_events`` in every simulation assert it.
    * - ``evb_queue``
@@ -144,7 +144,7 @@ Local-DAQ buffer
 
 Pairs are numbered by two counters with a wrap bit, one of the pairs closed by the copies and one of the pairs released on the port. A free input picks one beat as it is transferred. When its fragment is admitted, the harness records the number of its pair and its half, and checks its four words and ``ldq_axis_tlast`` when the port sends that half of that pair. A beat of a fragment that is not admitted must not be kept by the unit. Since the pick is free, the checks hold for every beat, so the local stream is exactly the sequence of admitted beats and a dropped fragment leaves nothing. Reset is a free input after the first cycle, so the proof includes resets in mid-traffic.
 
-The lemmas tie the harness to the RTL: the tap register, the prescale countdown against the count modulo the prescale of the cycle before, the copy in progress with its position and the pairs of its reservation not yet begun, the free of a cut copy, the fill and room counters against the pairs in flight and the reservation not yet closed, the waiting pairs and the write and read counters against the pair numbers, and the fetched or next pair, the current pair and the port register against the pairs released and the word on the port. The tracked beat is followed through the tap register, the even-beat register, a waiting entry, the RAM, the RAM output in the cycle after its read, the next-pair register, the current-pair register and the port register, each time with its end bits. The harness is read with ``FORMAL`` defined and ``SYNTHESIS`` undefined, which the front end otherwise defines, so the flop form of the RAM wrapper gives a free value in every other cycle, and the wrapper's flag of the read in the cycle before is tied to the reader's fetch flag by a lemma. Over 3 steps the induction fails on the limit of two waiting pairs, from a state that cannot be reached, and over 4 steps it closes without a lemma for that limit.
+The lemmas tie the harness to the RTL: the tap register, the prescale countdown against the count modulo the prescale of the cycle before, the copy in progress with its position and the pairs of its reservation not yet begun, the free of a cut copy, the fill and room counters against the pairs in flight and the reservation not yet closed, the waiting pairs and the write and read counters against the pair numbers, and the fetched or next pair, the current pair and the port register against the pairs released and the word on the port. The tracked beat is followed through the tap register, the even-beat register, a waiting entry, the RAM, the RAM output in the cycle after its read, the next-pair register, the current-pair register and the port register, each time with its end bits. The harness is read with ``FORMAL`` defined, so the flop form of the RAM wrapper gives a free value in every other cycle, and the wrapper's flag of the read in the cycle before is tied to the reader's fetch flag by a lemma. Over 3 steps the induction fails on the limit of two waiting pairs, from a state that cannot be reached, and over 4 steps it closes without a lemma for that limit.
 
 The cover run reaches a drop of a fragment that would fit the empty buffer, a settings write in the decision cycle of a physics normal header, a fragment of exactly the room left admitted, a cut copy that frees part of its reservation, two pairs waiting for their write slots, a reset while a copy is in progress and a word waits on the port, words in consecutive cycles across a fragment boundary, and the tracked beat sent as a low half and as the high half of a trailer.
 
@@ -237,3 +237,5 @@ With the L1A FIFO read two entries ahead of the descriptor register, the proofs 
 ``ldq`` and ``ldq_cover`` were added later and run on their own with ``make formal ONLY=ldq,ldq_cover``, two at a time, on the 8-core machine at a load average of 10 to 16. The proof took 4 to 7 s and the cover run 13 to 22 s, which reached its cases in 5 to 18 steps. With the reader's next-pair register and the RAM's read data free outside the cycle after a read, the proof closes at the same depth of 4 steps in 13 s and the cover run takes 22 to 39 s and reaches its cases in 5 to 18 steps, at a load average of about 25. A bounded check of the same harness over 20 steps from reset, lemmas included, took 97 to 107 s and passed. On copies of the RTL, a bounded check of 12 to 20 steps with the lemmas left out (parameter ``LEMMAS`` 0) fails on a property for each of these faults: a header of exactly the room left dropped, a selected fragment without room kept, the prescale count reloaded one too high, the halves of a pair swapped in the waiting entry, the reservation of a cut copy counted down on odd beats, a read of a pair not yet written, ``ldq_axis_tlast`` on word 7 of every pair, a pair released while its last word waits, the port register loaded under backpressure, and a dropped pulse for an unselected header. No fault of the RTL was found.
 
 With the RAM wrapper read in this way, every proof other than ``ldq``, ``ldq_cover`` and the three tasks of ``l1b_order.sby`` was run again with ``formal/run.py`` two at a time, at a load average of 13 to 23. All passed. ``evb_fifo`` took 9.6 s with its RAM model limited to the cycle after a read, the cover run of ``evb_slots`` 151 s, the cover run of ``l1b_flags`` 107 s and ``clu_cand`` 58 s, and the other proofs took 1 to 41 s. The 11 mutant proofs of ``dv/mutants/proven.tsv`` were run with ``dv/mutants/prove.py -j 2`` and all were proved, in 3 min 22 s of wall time.
+
+With the L1A FIFO's read data taken into two read-ahead registers in the cycle after each read, ``l1b_order`` at 14 cycles took 66 s, its cover run 55 s, ``l1b_classes`` 174 s, ``l1b_flags`` 17 s and its cover run 147 s, at a load average of about 15. On the tree before that change, whose read-ahead stage kept an entry at the RAM output, ``l1b_order`` fails in step 9 on the type of a descriptor.

@@ -20,10 +20,10 @@ counters: abc pdr
 cover: smtbmc yices
 
 [script]
-record: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=0
-pulse: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=1
-counters: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=2
-cover: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=3
+record: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=0
+pulse: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=1
+counters: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=2
+cover: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_fv.sv --top gt_cal_fv -G CHECK=3
 prep -top gt_cal_fv
 
 [files]

@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/clu/clu.f gt_clu_fv.sv --top gt_clu_fv
+read_slang -D FORMAL -F rtl/common.f -F rtl/clu/clu.f gt_clu_fv.sv --top gt_clu_fv
 prep -top gt_clu_fv
 
 [files]

@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/evb/evb.f gt_evb_fifo_fv.sv --top gt_evb_fifo_fv
+read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/evb/evb.f gt_evb_fifo_fv.sv --top gt_evb_fifo_fv
 cutpoint gt_evb_fifo_fv/w:u_fifo.ram_rdata
 prep -top gt_evb_fifo_fv
 

@@ -12,9 +12,8 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-# The front end defines SYNTHESIS, which would give the RAM wrapper's register
-# read data in every cycle, so it is undefined for the wrapper's proof form.
-read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/ldq/ldq.f gt_ldq_fv.sv --top gt_ldq_fv
+# FORMAL gives the RAM wrapper's read data only in the cycle after a read
+read_slang -D FORMAL -F rtl/common.f -F rtl/ldq/ldq.f gt_ldq_fv.sv --top gt_ldq_fv
 prep -top gt_ldq_fv
 
 [files]

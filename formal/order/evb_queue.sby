@@ -12,8 +12,8 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-eight: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_queue_fv.sv --top gt_evb_queue_fv -G DEPTH=8 -G WIDTH=4
-cover: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_queue_fv.sv --top gt_evb_queue_fv -G DEPTH=4 -G WIDTH=4
+eight: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_queue_fv.sv --top gt_evb_queue_fv -G DEPTH=8 -G WIDTH=4
+cover: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_queue_fv.sv --top gt_evb_queue_fv -G DEPTH=4 -G WIDTH=4
 prep -top gt_evb_queue_fv
 
 [files]

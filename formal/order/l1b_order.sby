@@ -4,10 +4,8 @@
 #
 # The order check and its covers read the two-entry L1A FIFO in the flop form
 # of the RAM, whose read data is free in every cycle but the one after a
-# read. The reader is kept from defining SYNTHESIS, which would select the
-# holding register of that form instead. The class check has the 64-entry
-# FIFO, which takes the macro form and whose 64 words of 858 bits would make
-# the induction too large, so its read data is cut and the harness gives the
+# read. The class check has the 64-entry FIFO, which takes the macro form and
+# whose 64 words of 858 bits would make the induction too large, so its read data is cut and the harness gives the
 # event number and type of the word read in the cycle after a read only.
 
 [tasks]
@@ -29,9 +27,9 @@ classes: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-order: read_slang --no-synthesis-define -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0 -G FIFO_DEPTH=2 -G RUN_QUEUE_DEPTH=2
-cover: read_slang --no-synthesis-define -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0 -G FIFO_DEPTH=2 -G RUN_QUEUE_DEPTH=2
-classes: read_slang --no-synthesis-define -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=1
+order: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0 -G FIFO_DEPTH=2 -G RUN_QUEUE_DEPTH=2
+cover: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=0 -G FIFO_DEPTH=2 -G RUN_QUEUE_DEPTH=2
+classes: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_order_fv.sv --top gt_l1b_order_fv -G CHECK=1
 order: cutpoint gt_l1b_order_fv/w:lookup gt_l1b_order_fv/w:lookup_valid gt_l1b_order_fv/w:lookup_new
 cover: cutpoint gt_l1b_order_fv/w:lookup gt_l1b_order_fv/w:lookup_valid gt_l1b_order_fv/w:lookup_new
 cutpoint gt_l1b_order_fv/w:u_lbuf.prim_rdata

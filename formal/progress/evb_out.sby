@@ -19,10 +19,10 @@ length: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-pop: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=0
-bound: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=1
-length: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=2
-cover: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=3
+pop: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=0
+bound: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=1
+length: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=2
+cover: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_out_fv.sv --top gt_evb_out_fv -G CHECK=3
 prep -top gt_evb_out_fv
 
 [files]

@@ -17,8 +17,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_flags_fv.sv --top gt_l1b_flags_fv -G CHECK=0
-cover: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_flags_fv.sv --top gt_l1b_flags_fv -G CHECK=1
+prove: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_flags_fv.sv --top gt_l1b_flags_fv -G CHECK=0
+cover: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_flags_fv.sv --top gt_l1b_flags_fv -G CHECK=1
 cutpoint gt_l1b_flags_fv/w:u_l1b.u_lbuf.prim_rdata
 cutpoint gt_l1b_flags_fv/w:u_l1b.u_lbuf.flag_rdata
 cutpoint gt_l1b_flags_fv/w:u_l1b.u_events.fifo_rdata

@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/l1b/l1b.f gt_l1b_slots_fv.sv --top gt_l1b_slots_fv
+read_slang -D FORMAL -F rtl/common.f -F rtl/l1b/l1b.f gt_l1b_slots_fv.sv --top gt_l1b_slots_fv
 prep -top gt_l1b_slots_fv
 
 [files]

@@ -12,7 +12,7 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/rin/rin.f gt_rin_slots_fv.sv --top gt_rin_slots_fv
+read_slang -D FORMAL -F rtl/common.f -F rtl/rin/rin.f gt_rin_slots_fv.sv --top gt_rin_slots_fv
 prep -top gt_rin_slots_fv
 
 [files]

@@ -15,9 +15,9 @@ cause: abc pdr
 cover: smtbmc yices
 
 [script]
-hold: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=0
-cause: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=1
-cover: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=2
+hold: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=0
+cause: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=1
+cover: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f gt_tcd_throttle_fv.sv --top gt_tcd_throttle_fv -G CHECK=2
 prep -top gt_tcd_throttle_fv
 
 [files]

@@ -2,11 +2,11 @@
 # halo loop then writes again in full
 
 [gold]
-read_slang -U SYNTHESIS -D FORMAL -F gold/rtl/common.f -F gold/rtl/srp/srp.f --top gt_srp_flags
+read_slang -D FORMAL -F gold/rtl/common.f -F gold/rtl/srp/srp.f --top gt_srp_flags
 prep -top gt_srp_flags
 
 [gate]
-read_slang -U SYNTHESIS -D FORMAL -F gate/rtl/common.f -F gate/rtl/srp/srp.f --top gt_srp_flags
+read_slang -D FORMAL -F gate/rtl/common.f -F gate/rtl/srp/srp.f --top gt_srp_flags
 prep -top gt_srp_flags
 
 [collect *]

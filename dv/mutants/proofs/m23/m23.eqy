@@ -2,11 +2,11 @@
 # It is read only while active is set, and a header sets both.
 
 [gold]
-read_slang -U SYNTHESIS -D FORMAL -F gold/rtl/common.f -F gold/rtl/rin/rin.f --top gt_rin_parse
+read_slang -D FORMAL -F gold/rtl/common.f -F gold/rtl/rin/rin.f --top gt_rin_parse
 prep -top gt_rin_parse
 
 [gate]
-read_slang -U SYNTHESIS -D FORMAL -F gate/rtl/common.f -F gate/rtl/rin/rin.f --top gt_rin_parse
+read_slang -D FORMAL -F gate/rtl/common.f -F gate/rtl/rin/rin.f --top gt_rin_parse
 prep -top gt_rin_parse
 
 [match *]

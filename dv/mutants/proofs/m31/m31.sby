@@ -21,8 +21,8 @@ smtbmc bitwuzla
 
 [script]
 exec -expect-return 0 -- python3 mutant_copy.py mutants.tsv m31 rtl gt_l1b_slots_m31.sv
-prove: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_slots_m31.sv gt_l1b_flags_fv.sv gt_l1b_m31_fv.sv --top gt_l1b_m31_fv
-bmc: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_slots_m31.sv gt_l1b_flags_fv.sv gt_l1b_m31_fv.sv --top gt_l1b_m31_fv -G CHECK_STATE=0
+prove: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_slots_m31.sv gt_l1b_flags_fv.sv gt_l1b_m31_fv.sv --top gt_l1b_m31_fv
+bmc: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/tcd/tcd.f -F rtl/l1b/l1b.f gt_l1b_slots_m31.sv gt_l1b_flags_fv.sv gt_l1b_m31_fv.sv --top gt_l1b_m31_fv -G CHECK_STATE=0
 cutpoint gt_l1b_m31_fv/w:u_product.u_l1b.u_lbuf.prim_rdata
 cutpoint gt_l1b_m31_fv/w:u_product.u_l1b.u_lbuf.flag_rdata
 cutpoint gt_l1b_m31_fv/w:u_product.u_l1b.u_events.fifo_rdata

@@ -2,11 +2,11 @@
 # which holds no flop, so the same registers are written as before.
 
 [gold]
-read_slang -U SYNTHESIS -D FORMAL -F gold/rtl/common.f -F gold/rtl/rin/rin.f --top gt_rin_zs
+read_slang -D FORMAL -F gold/rtl/common.f -F gold/rtl/rin/rin.f --top gt_rin_zs
 prep -top gt_rin_zs
 
 [gate]
-read_slang -U SYNTHESIS -D FORMAL -F gate/rtl/common.f -F gate/rtl/rin/rin.f --top gt_rin_zs
+read_slang -D FORMAL -F gate/rtl/common.f -F gate/rtl/rin/rin.f --top gt_rin_zs
 prep -top gt_rin_zs
 
 # one partition per net rather than per bit

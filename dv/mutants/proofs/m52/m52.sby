@@ -21,8 +21,8 @@ smtbmc --nomem bitwuzla
 
 [script]
 exec -expect-return 0 -- python3 mutant_copy.py mutants.tsv m52 rtl gt_evb_build_m52.sv
-prove: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_build_m52.sv gt_evb_build_m52_fv.sv --top gt_evb_build_m52_fv
-bmc: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_build_m52.sv gt_evb_build_m52_fv.sv --top gt_evb_build_m52_fv -G CHECK_STATE=0
+prove: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_build_m52.sv gt_evb_build_m52_fv.sv --top gt_evb_build_m52_fv
+bmc: read_slang -D FORMAL -F rtl/common.f -F rtl/evb/evb.f gt_evb_build_m52.sv gt_evb_build_m52_fv.sv --top gt_evb_build_m52_fv -G CHECK_STATE=0
 setundef -anyseq
 prep -top gt_evb_build_m52_fv
 

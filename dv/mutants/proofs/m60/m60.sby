@@ -20,8 +20,8 @@ smtbmc yices
 
 [script]
 exec -expect-return 0 -- python3 mutant_copy.py mutants.tsv m60 rtl gt_cal_mutant.sv gt_cal_mutant
-prove: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_mutant.sv gt_cal_miter_fv.sv --top gt_cal_miter_fv -G ROW=60
-bmc: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_mutant.sv gt_cal_miter_fv.sv --top gt_cal_miter_fv -G ROW=60 -G CHECK_STATE=0
+prove: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_mutant.sv gt_cal_miter_fv.sv --top gt_cal_miter_fv -G ROW=60
+bmc: read_slang -D FORMAL -F rtl/common.f -F rtl/tcd/tcd.f -F rtl/cal/cal.f gt_cal_mutant.sv gt_cal_miter_fv.sv --top gt_cal_miter_fv -G ROW=60 -G CHECK_STATE=0
 prep -top gt_cal_miter_fv
 
 [files]

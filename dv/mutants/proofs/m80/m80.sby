@@ -24,8 +24,8 @@ bmc: smtbmc bitwuzla
 
 [script]
 exec -expect-return 0 -- python3 mutant_copy.py mutants.tsv m80 rtl gt_ldq_m80.sv
-prove: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/ldq/ldq.f gt_ldq_m80.sv gt_ldq_m80_fv.sv --top gt_ldq_m80_fv
-bmc: read_slang -U SYNTHESIS -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/ldq/ldq.f gt_ldq_m80.sv gt_ldq_m80_fv.sv --top gt_ldq_m80_fv -G CHECK_STATE=0 -G RAM_CUT=0
+prove: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/ldq/ldq.f gt_ldq_m80.sv gt_ldq_m80_fv.sv --top gt_ldq_m80_fv
+bmc: read_slang -D FORMAL -F rtl/common.f -F rtl/macros/macros.f -F rtl/ldq/ldq.f gt_ldq_m80.sv gt_ldq_m80_fv.sv --top gt_ldq_m80_fv -G CHECK_STATE=0 -G RAM_CUT=0
 prove: cutpoint gt_ldq_m80_fv/w:u_product.u_ram.*.u_macro.rd_out
 prove: cutpoint gt_ldq_m80_fv/w:u_mutant.u_ram.*.u_macro.rd_out
 prep -top gt_ldq_m80_fv
