@@ -187,3 +187,10 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_ldq_registers", "test_ldq_registers", public=["gt_readout_tb"]),
 ]
+# the L1A FIFO with descriptors queued behind a held output, runs of two-beat fragments and resyncs
+FIFO_CASES = dict(bursts="held_bursts", short="short_run", resync="resync_with_entries")
+TESTS += [
+    top(f"readout_l1a_fifo_{case}", "test_l1a_fifo", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in FIFO_CASES.items()
+]
