@@ -194,3 +194,10 @@ TESTS += [
         env=dict(ENV, COCOTB_TEST_FILTER=test))
     for case, test in FIFO_CASES.items()
 ]
+# the local-DAQ reader with tready toggling and with holds at and inside pairs
+LDQ_READER_CASES = dict(toggle="ready_toggling", pair_stalls="pair_stalls")
+TESTS += [
+    top(f"readout_ldq_reader_{case}", "test_ldq_reader", seeds=[1, 2], public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in LDQ_READER_CASES.items()
+]
