@@ -201,3 +201,9 @@ TESTS += [
         env=dict(ENV, COCOTB_TEST_FILTER=test))
     for case, test in LDQ_READER_CASES.items()
 ]
+# the spy buffer read back under traffic, and the derandomizers behind a stalled output
+RAM_PATH_CASES = dict(spy_traffic="spy_during_traffic", derandomizer_held="derandomizer_held")
+TESTS += [
+    top(f"readout_{case}", "test_ram_paths", public=["gt_readout_tb"], env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in RAM_PATH_CASES.items()
+]
