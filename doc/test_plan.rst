@@ -472,6 +472,38 @@ marked on its own.
      - ``gt_rin_cov.c_derand_double``
      - ``rin_smoke``, ``readout_l1b``
 
+The macros give read data only in the cycle after the read, so a consumer that keeps a word must take
+it into a register of its own. The following top-level tests aim at the places where a consumer could
+go on using the RAM output, and each compares every fragment and every local-DAQ word with the model
+and reads the readout counters at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``readout_l1a_fifo_bursts``
+     - four bursts of 20 L1As at the 3-crossing spacing, the main port held through the first twelve of
+       each and then ready, so queued descriptors are taken back to back while new L1A records are
+       written, and an ECR before the second and fourth burst
+   * - ``readout_l1a_fifo_short``
+     - 80 L1As at the minimum spacing behind a held main port, every built event rejected by the
+       filter and the others empty, until the L1A FIFO is full and L1As are lost, then the port made
+       ready with L1As still coming and a resync while about twenty fragments wait, so rejected, empty,
+       lost and flushed fragments leave back to back
+   * - ``readout_l1a_fifo_resync``
+     - four bursts of 12 L1As, each ended by a resync with an L1A while descriptors wait, twice with
+       the main port held and twice at 50% backpressure
+   * - ``readout_spy_traffic``
+     - the spy armed three times under Poisson traffic with 25% backpressure, each capture read back
+       while fragments flow, after up to 300 idle cycles and with idle cycles between reads, and four
+       of its beats read again later
+   * - ``readout_derandomizer_held``
+     - suppression off, eight L1As behind a main port held for 80 crossings, three more while it
+       drains at 25% backpressure and a second hold in the drain, so the builders stop reading the
+       derandomizers while packets keep arriving, with BUSY reached and no L1A lost
+
 Readout inputs and suppression
 ------------------------------
 
@@ -760,6 +792,15 @@ fragment when its trailer is taken.
    * - candidate block with a non-zero sum
      - ``gt_evb_out_cov.c_fragment_met_sums``
      - ``readout_met_sums``, ``readout_throughput_met``
+   * - two-beat fragment presented two cycles after another
+     - ``gt_top_cov.c_two_beat_back_to_back``
+     - ``readout_l1a_fifo_short``, ``readout_back_to_back_empty``
+   * - L1A strobe while a beat is held on the main port
+     - ``gt_top_cov.c_l1a_output_held``
+     - ``readout_l1a_fifo_bursts``
+   * - resync strobe while a beat is held on the main port
+     - ``gt_top_cov.c_resync_output_held``
+     - ``readout_l1a_fifo_resync``
 
 Registers
 ---------
@@ -783,6 +824,9 @@ Registers
    * - spy capture cut at 512 beats
      - ``gt_csr_spy_cov.c_spy_capture_truncated``
      - ``csr_spy``
+   * - spy window read while a beat is presented on the main port
+     - ``gt_top_cov.c_spy_read_in_traffic``
+     - ``readout_spy_traffic``
    * - write of ``LDQ_CFG``, applied at the write
      - ``gt_csr_cov.c_ldq_cfg_write``
      - ``csr_map``, ``csr_shadow``
@@ -1067,6 +1111,12 @@ local port until the buffer is full and then send a fragment one beat longer tha
 one of exactly the room left. One sends fragments of two to five beats back to back with the local
 port always ready.
 
+At the top level, ``readout_ldq_reader_toggle`` selects every kind and toggles ``ldq_axis_tready`` in
+every cycle. ``readout_ldq_reader_pair_stalls`` sends normal fragments of 22 to 48 beats, odd and even
+lengths mixed, which leave back to back after holds of the main port, and holds the local port low for
+a few cycles at word 0 of a pair or inside one. Each hold ends from the cycle in which the next pair is taken on the main port to
+five cycles after it, which spans the cycle in which the writer stores that pair.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 38 28
@@ -1122,6 +1172,18 @@ port always ready.
    * - word held on the local port
      - ``gt_ldq_cov.c_port_stalled``
      - ``ldq_unit``
+   * - pair written while word 0 of a pair is held on the local port
+     - ``gt_ldq_cov.c_write_stalled_pair_start``
+     - ``readout_ldq_reader_pair_stalls``
+   * - pair written while a later word of a pair is held on the local port
+     - ``gt_ldq_cov.c_write_stalled_inside_pair``
+     - ``readout_ldq_reader_pair_stalls``
+   * - word taken in a write cycle right after a held cycle
+     - ``gt_ldq_cov.c_ready_at_write``
+     - ``readout_ldq_reader_pair_stalls``, ``readout_ldq_reader_toggle``
+   * - word taken, held for one cycle, taken again
+     - ``gt_ldq_cov.c_ready_toggling``
+     - ``readout_ldq_reader_toggle``
 
 The checkers bound to ``gt_ldq`` and ``gt_ldq_writer`` assert in every run that holds the unit: the
 fill against its own count of reservations, releases and freed pairs, never above 1,024 and never

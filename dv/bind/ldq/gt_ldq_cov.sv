@@ -131,6 +131,30 @@ module gt_ldq_cov
   c_port_stalled :
   cover property (ldq_axis_tvalid && !ldq_axis_tready);
 
+  // word of the pair at the port
+  logic       stalled;
+  logic [2:0] pair_word_q;
+
+  assign stalled = ldq_axis_tvalid && !ldq_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_word_q <= '0;
+    end else if (port_take) begin
+      pair_word_q <= ldq_axis_tlast ? '0 : pair_word_q + 1'b1;
+    end
+  end
+
+  // reads waiting at the port while the writer stores a pair
+  c_write_stalled_pair_start :
+  cover property (ram_writer_grant && stalled && pair_word_q == '0);
+  c_write_stalled_inside_pair :
+  cover property (ram_writer_grant && stalled && pair_word_q != '0);
+  c_ready_at_write :
+  cover property (ram_writer_grant && port_take && $past(stalled));
+  c_ready_toggling :
+  cover property (port_take && $past(stalled) && $past(port_take, 2));
+
 endmodule
 
 bind gt_ldq gt_ldq_cov #(

@@ -26,6 +26,8 @@ module gt_top_cov
 
   localparam int unsigned TypeLsb = 32 + 29;
   localparam int unsigned CalibrationBit = 96 + 16 + 12;
+  localparam logic [15:0] SpyFirst = 16'h2000;
+  localparam logic [15:0] SpyLast = 16'h3ffc;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,6 +43,9 @@ module gt_top_cov
   logic                            fired_q;
   logic           [NUM_TOWERS-1:0] mask_q;
   logic           [           3:0] status_bits;
+  logic                            held;
+  logic                            two_beat;
+  logic                            spy_read;
 
   // header beats as taken by the sink
   assign taken = m_axis_tvalid && m_axis_tready;
@@ -54,6 +59,11 @@ module gt_top_cov
   assign l1a_strobe = fc_strobe_i && fc_cmd_i[FC_L1A];
   assign resync_strobe = fc_strobe_i && fc_cmd_i[FC_RESYNC];
   assign status_bits = prdata[3:0];
+
+  // output held, two-beat kinds and spy window reads
+  assign held = m_axis_tvalid && !m_axis_tready;
+  assign two_beat = kind inside {EVENT_EMPTY, EVENT_REJECTED, EVENT_LOST, EVENT_FLUSHED};
+  assign spy_read = read_done && paddr >= SpyFirst && paddr <= SpyLast;
 
   // stream position, held mask, and a pulse with no L1A since
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,6 +108,19 @@ module gt_top_cov
   c_cal_refused_full_read :
   cover property (read_done && paddr == CAL_COUNT_B_ADDR && prdata[CAL_COUNT_B_REFUSED_LSB+:16] != 0 &&
                   throttle_o == THROTTLE_FULL);
+
+
+  // descriptors queued behind a held output
+  c_l1a_output_held :
+  cover property (l1a_strobe && held);
+  c_resync_output_held :
+  cover property (resync_strobe && held);
+  c_two_beat_back_to_back :
+  cover property (header && two_beat && $past(header && two_beat, 2));
+
+  // spy window read while the stream moves
+  c_spy_read_in_traffic :
+  cover property (spy_read && m_axis_tvalid);
 
 endmodule
 
