@@ -187,3 +187,23 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_ldq_registers", "test_ldq_registers", public=["gt_readout_tb"]),
 ]
+# the L1A FIFO with descriptors queued behind a held output, runs of two-beat fragments and resyncs
+FIFO_CASES = dict(bursts="held_bursts", short="short_run", resync="resync_with_entries")
+TESTS += [
+    top(f"readout_l1a_fifo_{case}", "test_l1a_fifo", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in FIFO_CASES.items()
+]
+# the local-DAQ reader with tready toggling and with holds at and inside pairs
+LDQ_READER_CASES = dict(toggle="ready_toggling", pair_stalls="pair_stalls")
+TESTS += [
+    top(f"readout_ldq_reader_{case}", "test_ldq_reader", seeds=[1, 2], public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in LDQ_READER_CASES.items()
+]
+# the spy buffer read back under traffic, and the derandomizers behind a stalled output
+RAM_PATH_CASES = dict(spy_traffic="spy_during_traffic", derandomizer_held="derandomizer_held")
+TESTS += [
+    top(f"readout_{case}", "test_ram_paths", public=["gt_readout_tb"], env=dict(ENV, COCOTB_TEST_FILTER=test))
+    for case, test in RAM_PATH_CASES.items()
+]
