@@ -28,6 +28,8 @@ PARTS = ((PRIM_SINGLE, PRIM_BAD), (FLAG_SINGLE, FLAG_BAD), (CAND_SINGLE, CAND_BA
 # reference cycle
 DECISION_SLACK = 16
 RESYNC_SLACK = 16
+# a packet with a good trailer closes its slot at most this many cycles after the trailer
+CLOSE_AFTER_TRAILER = 8
 RESET_QUIET = 2
 # a fragment first presented this soon after the strobe of a merging L1A may or may not carry the mark,
 # and the output handler may have selected it before that L1A
@@ -147,6 +149,8 @@ class Counters:
     lost: int = 0
     rejected: int = 0
     run_merges: int = 0
+    # reject decisions so close before a resync that the design may have dropped them
+    rejected_slack: int = 0
 
 
 class ReadoutModel:
@@ -550,6 +554,7 @@ class ReadoutModel:
 
     def _build(self, event):
         if event.resolved == "flushed":
+            self._flushed_decision(event)
             self._emit(event, FLUSHED)
             event.expected_kind = FLUSHED
             return
@@ -585,15 +590,7 @@ class ReadoutModel:
                 result.ded = True
             results.append(result)
         decided = max(entry[1] for entry in slot.result.values())
-        registers = self.registers
-        decision = decide(
-            results,
-            registers.field("FILTER_PEDESTAL", "VALUE", decided + 1),
-            registers.field("FILTER_THR_LOSS", "VALUE", decided + 1),
-            registers.direct("FILTER_MIN", decided + 1),
-            registers.direct("FILTER_MAX", decided + 1),
-            registers.field("FILTER_CFG", "ENABLE", decided + 1),
-        )
+        decision = self._decide(results, decided)
         event.decision = decision
         event.decided = decided
         if decision.reject and calibration is None:
@@ -608,6 +605,41 @@ class ReadoutModel:
             body += data_block(builder, results[8 * builder:8 * builder + 8], timing)
         self._emit(event, NORMAL, crossing.bunch, crossing.orbit, status | decision.status, body,
                    VERSION_TIMING if timing else VERSION)
+
+    def _decide(self, results, decided):
+        registers = self.registers
+        return decide(
+            results,
+            registers.field("FILTER_PEDESTAL", "VALUE", decided + 1),
+            registers.field("FILTER_THR_LOSS", "VALUE", decided + 1),
+            registers.direct("FILTER_MIN", decided + 1),
+            registers.direct("FILTER_MAX", decided + 1),
+            registers.field("FILTER_CFG", "ENABLE", decided + 1),
+        )
+
+    def _flushed_decision(self, event):
+        """Count the reject decision of a flushed event whose every link closed before its resync.
+
+        A slot whose last close or trailer came within CLOSE_AFTER_TRAILER cycles of the resync, or whose
+        link closed either way near its timeout, may have been decided or not, so such a reject counts in
+        the slack."""
+        slot = event.slot
+        if event.kind != NORMAL or slot is None or len(slot.result) < NUM_LINKS or event.calibration is not None:
+            return
+        entries = [slot.result[link] for link in range(NUM_LINKS)]
+        decided = max(entry[1] for entry in entries)
+        outcomes = [self._decide([entry[0] for entry in entries], decided).reject]
+        if any(len(entry) > 2 for entry in entries):
+            outcomes.append(self._decide([entry[-1] for entry in entries], decided).reject)
+        if event.flushed_at is not None and decided >= event.flushed_at - CLOSE_AFTER_TRAILER:
+            outcomes.append(False)
+        event.decision = self._decide([entry[0] for entry in entries], decided)
+        event.decided = decided
+        if any(outcomes):
+            self.counters.rejected += 1
+            if not all(outcomes):
+                self.counters.rejected_slack += 1
+                event.notes.append(f"reject decision in cycle {decided} may precede or follow the resync")
 
     @staticmethod
     def _block_status(observed):
