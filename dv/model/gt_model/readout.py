@@ -122,8 +122,6 @@ class LinkCounters:
     derand_single: int = 0
     derand_double: int = 0
     listed: int = 0
-    # discards so close before a resync that the design may drop the packet instead
-    header_mismatch_slack: int = 0
     # late channels of slots whose trailer came so close before a resync that their decisions may be cut
     listed_slack: int = 0
 
@@ -149,7 +147,8 @@ class ReadoutLink:
         self.listed_at = []
 
     def resync(self, cycle):
-        self.counters.header_mismatch_slack += sum(1 for c, _, _ in self.discarded if cycle - RESYNC_SLACK <= c <= cycle)
+        # applied ahead of the word of the strobe cycle, so a packet whose header came earlier is dropped and
+        # a header in the strobe cycle starts a packet that is checked
         self.counters.listed_slack += sum(count for c, count in self.listed_at if cycle - RESYNC_SLACK <= c <= cycle)
         self.open = []
         self.dropping = self.dropping or self.words is not None

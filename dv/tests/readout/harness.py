@@ -315,8 +315,11 @@ async def read_counters(env, model, links=range(NUM_LINKS), skip=()):
         if name in skip:
             continue
         seen = await env.read_field(name, "COUNT")
+        slack = model.counters.rejected_slack if name == "REJECT_COUNT" else 0
+        if value - slack <= seen <= value and value < COUNTER_MAX:
+            continue
         if seen != min(value, COUNTER_MAX):
-            failures.append(f"{name} {seen}, model {value}")
+            failures.append(f"{name} {seen}, model {value}" + (f" less up to {slack}" if slack else ""))
     for link in links:
         counters = model.links[link].counters
         pairs = {
@@ -335,9 +338,6 @@ async def read_counters(env, model, links=range(NUM_LINKS), skip=()):
                 continue
             if name not in words:
                 words[name] = REGS[name].decode(await env.read_reg(name, link))
-            slack = getattr(counters, field_name.lower() + "_slack", 0)
-            if value - slack <= words[name][field_name] <= value and value < COUNTER_MAX:
-                continue
             if words[name][field_name] != min(value, COUNTER_MAX):
                 failures.append(f"link {link} {field_name} {words[name][field_name]}, model {value}")
                 if field_name == "HEADER_MISMATCH":
