@@ -117,6 +117,7 @@ class TriggerModel:
         self.delays_staged_at = None
         self.run_delays = None
         self.applied_since_run_end = False
+        self.run_end = None
 
     # register reads
 
@@ -261,7 +262,7 @@ class TriggerModel:
             if self.regs.held():
                 return
             self.regs.apply()
-            if self.delays_staged_at is not None:
+            if self.delays_staged_at is not None and self.run_end != (cycle, 0):
                 self.applied_since_run_end = True
             if self.delays_applied_pending:
                 self.delays_applied_pending = False
@@ -346,6 +347,9 @@ class TriggerModel:
             self.delays_staged_at = cycle + DELAY_STAGE_CYCLES
             self.applied_since_run_end = False
             self.delays_applied_pending = False
+            # with BX_OFFSET 0 an apply in this cycle belongs to this capture, already aligned with the old
+            # delays, so it does not count for the run
+            self.run_end = (cycle, active.bx_offset)
         if self.histogram.finished_at == cycle:
             self.irq.add("HIST_DONE")
 
