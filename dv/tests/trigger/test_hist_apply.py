@@ -7,6 +7,7 @@ import cocotb
 from gt_model.config import DirectConfig, TriggerConfig, direct_writes
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.stimulus import LinkSetup
+from gt_model.timing import BC0
 from scenarios import run_seed, seeded
 from traffic import configure, finish, start_traffic
 from trigger_env import TriggerEnv
@@ -28,6 +29,8 @@ EXTRA_SETUP_PHASE = 6
 # the run starts at the BC0 of orbit 2, so a window that ends at bunch 0 ends it in crossing 512
 RUN_END_AT_BC0 = (2 + ORBITS) * ORBIT
 STAGE_CYCLES = 8
+# delays staged after the apply load into the active copies at most this many cycles after it
+LATE_LOAD = 9
 
 
 class GapSource:
@@ -73,9 +76,78 @@ class AutoAlignRun:
     failures: list = field(default_factory=list)
 
 
+def active_delay_word(crossing):
+    return ACTIVE_OFFSET | REGS.address("LINK_DELAY", crossing % 4)
+
+
+def word_of(delays, word):
+    return delay_words(delays)[word]
+
+
+def in_force_failures(model, polls, extra, initial):
+    """The delays that HIST_STATUS.APPLIED and the active LINK_DELAY copies show against those that act.
+
+    The delays act from the BC0-tagged aligned crossing of the BC0 at which APPLIED rises, and no aligned
+    crossing uses them before it or other delays after it. An active copy read in cycle c shows the delays
+    of the last aligned crossing captured before c, or those that act from the BC0-tagged aligned crossing
+    of the last BC0 applied before c."""
+    failures = []
+    frames = sorted(model.frames, key=lambda f: f.capture)
+    applies = [c.start + 1 for c in model.crossings if c.commands & BC0]
+
+    def tagged(apply_cycle):
+        return next((f for f in frames if f.bc0_tag and f.capture >= apply_cycle - 1), None)
+
+    # a read completing in cycle c returns the state that cycle c starts with
+    def latest_apply(cycle):
+        return max((a for a in applies if a < cycle), default=None)
+
+    rise = next((r for _, r in polls if r.read_data & APPLIED), None)
+    if rise is None:
+        return ["HIST_STATUS.APPLIED never read set"]
+    applied = latest_apply(rise.cycle)
+    if applied is None or rise.cycle - applied > LATE_LOAD + XING:
+        failures.append(f"HIST_STATUS.APPLIED first read set in cycle {rise.cycle}, with no BC0 applied in the "
+                        f"crossing before")
+    acting = tagged(applied) if applied is not None else None
+    new = [f for f in frames if f.config.delays != initial]
+    if acting is None or not new:
+        failures.append("no aligned crossing takes the new delays")
+        return failures
+    if new[0] is not acting:
+        failures.append(f"APPLIED rises with the BC0 applied in cycle {applied}, whose BC0-tagged aligned "
+                        f"crossing is captured in cycle {acting.capture}, but the delays act from the aligned "
+                        f"crossing captured in cycle {new[0].capture} (tag {new[0].xing})")
+    after = [f.capture for f in frames if f.capture >= new[0].capture and f.config.delays != new[0].config.delays]
+    if after:
+        failures.append(f"aligned crossings after the switch use other delays, from cycle {after[0]}")
+
+    for crossing, record in sorted(extra.items()):
+        address = record.address
+        if not address & ACTIVE_OFFSET:
+            continue
+        word = (address & ~ACTIVE_OFFSET) - REGS.address("LINK_DELAY", 0) >> 2
+        if word not in range(4):
+            continue
+        allowed = set()
+        last = [f for f in frames if f.capture < record.cycle]
+        if last:
+            allowed.add(word_of(last[-1].config.delays, word))
+        apply_cycle = latest_apply(record.cycle)
+        coming = tagged(apply_cycle) if apply_cycle is not None else None
+        if coming is not None:
+            allowed.add(word_of(coming.config.delays, word))
+        if record.read_data not in allowed:
+            failures.append(f"active LINK_DELAY{word} read {record.read_data:#010x} in cycle {record.cycle} "
+                            f"(crossing {crossing}), delays in force "
+                            f"{' or '.join(f'{v:#010x}' for v in sorted(allowed))}")
+    return failures
+
+
 async def auto_align_run(dut, start, rng, capture_phase=2, bx_offset=LATEST + FRONT_END, extra_reads=None):
-    """Two-orbit auto-align run with the window of start, HIST_STATUS polled in every crossing and the
-    reads of extra_reads (crossing to address) placed after the polls, scored against the model."""
+    """Two-orbit auto-align run with the window of start, HIST_STATUS polled in every crossing and, after
+    each poll, the active copy of one LINK_DELAY word in turn or the read of extra_reads (crossing to
+    address), scored against the model."""
     env = TriggerEnv(dut)
     await env.reset()
 
@@ -106,9 +178,9 @@ async def auto_align_run(dut, start, rng, capture_phase=2, bx_offset=LATEST + FR
         record = await env.access(False, REGS.address("HIST_STATUS"),
                                   setup_cycle=traffic.first + XING * crossing + POLL_SETUP_PHASE)
         polls.append((crossing, record))
-        if extra_reads and crossing in extra_reads:
-            extra[crossing] = await env.access(False, extra_reads[crossing],
-                                               setup_cycle=traffic.first + XING * crossing + EXTRA_SETUP_PHASE)
+        address = (extra_reads or {}).get(crossing, active_delay_word(crossing))
+        extra[crossing] = await env.access(False, address,
+                                           setup_cycle=traffic.first + XING * crossing + EXTRA_SETUP_PHASE)
     active = [(await env.read(ACTIVE_OFFSET | REGS.address("LINK_DELAY", i))).read_data for i in range(4)]
     model = await finish(env, traffic, dut._log)
 
@@ -153,6 +225,7 @@ async def auto_align_run(dut, start, rng, capture_phase=2, bx_offset=LATEST + FR
         failures.append(f"{len(wrong)} lane frames differ, from capture {first.capture} (tag {first.xing}, aligned "
                         f"bunch {first.bunch}) to capture {last.capture} (tag {last.xing}, aligned bunch {last.bunch})")
     failures += traffic.failures
+    failures += in_force_failures(model, polls, extra, config.delays)
     return run
 
 
@@ -192,13 +265,19 @@ async def apply_with_done(dut):
     run = await auto_align_run(dut, 1, rng, capture_phase=1, bx_offset=bx_offset, extra_reads=reads)
     traffic, model = run.traffic, run.model
 
-    # the model's outcome: the run ends in the apply cycle, the delays load eight cycles later, and
-    # the BC0-tagged aligned crossing that first uses them is the one of this BC0 if it comes later
+    # the model's outcome: the run ends in the apply cycle and the delays are staged eight cycles later.
+    # With BX_OFFSET 1 that apply counts, so they load with the staging write and act from the BC0-tagged
+    # aligned crossing of this BC0. With BX_OFFSET 0 the capture that ends the run is that crossing, so they
+    # wait in staging for the next BC0, where APPLIED rises and they act.
     bc0_apply = traffic.first + XING * RUN_END_AT_BC0 + 1
     run_end = next(c for c, what, *rest in model.histogram.log if what == "done")
     assert run_end == bc0_apply, f"model run ends in cycle {run_end}, the apply is in cycle {bc0_apply}"
-    assert run.applied_at == run_end + STAGE_CYCLES, f"model applies in cycle {run.applied_at}"
-    assert run.expected == RUN_END_AT_BC0 + 1, f"model APPLIED from crossing {run.expected}"
+    if bx_offset:
+        assert run.applied_at == run_end + STAGE_CYCLES, f"model applies in cycle {run.applied_at}"
+        assert run.expected == RUN_END_AT_BC0 + 1, f"model APPLIED from crossing {run.expected}"
+    else:
+        assert run.applied_at == bc0_apply + XING * ORBIT, f"model applies in cycle {run.applied_at}"
+        assert run.expected == RUN_END_AT_BC0 + ORBIT, f"model APPLIED from crossing {run.expected}"
     tagged = RUN_END_AT_BC0 + bx_offset if bx_offset else RUN_END_AT_BC0 + ORBIT
     switch_crossing = (run.switch.capture - traffic.first) // XING
     assert run.switch.bc0_tag and switch_crossing == tagged, \
@@ -207,11 +286,12 @@ async def apply_with_done(dut):
              if f.capture >= run.switch.capture and f.config.delays != run.switch.config.delays]
     assert not mixed, f"model falls back to other delays in captures {mixed[:4]}"
 
-    # the active copies hold the new delays mid-orbit, before the lanes use them with BX_OFFSET 0
-    staged = delay_words(model.histogram.result_delays)
+    # mid-orbit the active copies hold the delays that the lanes use, new with BX_OFFSET 1, old with 0
+    want = delay_words(model.histogram.result_delays if bx_offset else run.config.delays)
     middle_frame = next(f for f in model.frames if (f.capture - traffic.first) // XING == middle)
     dut._log.info("aligned crossing of crossing %d uses delays %s", middle, middle_frame.config.delays)
-    seen = [run.extra[c].read_data for c in sorted(run.extra)]
-    if seen != staged:
-        run.failures.append(f"active LINK_DELAY mid-orbit {[hex(v) for v in seen]}, model {[hex(v) for v in staged]}")
+    assert delay_words(middle_frame.config.delays) == want, "model mid-orbit delays"
+    seen = [run.extra[c].read_data for c in sorted(reads)]
+    if seen != want:
+        run.failures.append(f"active LINK_DELAY mid-orbit {[hex(v) for v in seen]}, model {[hex(v) for v in want]}")
     conclude(dut, run)
