@@ -187,3 +187,11 @@ TESTS += [] if not os.environ.get("READOUT_LONG") else [
 TESTS += [
     top("readout_ldq_registers", "test_ldq_registers", public=["gt_readout_tb"]),
 ]
+# overload cases of the counters: rejects decided and then flushed, and packets of old events still arriving
+# at a resync
+TESTS += [
+    top("readout_overload_reject", "test_overload_counters", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="reject_then_flushed")),
+    top("readout_overload_mismatch", "test_overload_counters", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="mismatch_behind")),
+]
