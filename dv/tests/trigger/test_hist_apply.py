@@ -225,7 +225,10 @@ async def auto_align_run(dut, start, rng, capture_phase=2, bx_offset=LATEST + FR
         failures.append(f"{len(wrong)} lane frames differ, from capture {first.capture} (tag {first.xing}, aligned "
                         f"bunch {first.bunch}) to capture {last.capture} (tag {last.xing}, aligned bunch {last.bunch})")
     failures += traffic.failures
-    failures += in_force_failures(model, polls, extra, config.delays)
+    in_force = in_force_failures(model, polls, extra, config.delays)
+    for text in in_force[:4]:
+        dut._log.error("  in force: %s", text)
+    failures += in_force
     return run
 
 
