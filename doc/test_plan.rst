@@ -182,16 +182,21 @@ Trigger links and alignment
      - ``trigger_hist_apply_phase1_offset0``
 
 The ``trigger_hist_apply_*`` tests run a two-orbit histogram run with auto-align on a 128-crossing
-orbit, with links whose gaps end up to four positions apart, and read ``HIST_STATUS`` once in every
-crossing from the run's start to two orbits after it. ``HIST_STATUS.APPLIED`` must first read set in
-the crossing that the model gives, and every lane word must equal the model's, so the new delays
-must act from the aligned crossing that the model gives. The active ``LINK_DELAY`` words are read at
-the end. With the first four windows ``CAPTURE_PHASE`` is 2, and ``APPLIED`` sets in the crossing of
-the BC0 that follows the last capture of the run. The two ``phase1`` tests capture in phase 1, so
-that capture is in the apply cycle of its own BC0. ``APPLIED`` must then first read set in the
-crossing after that BC0, and the active ``LINK_DELAY`` words, read again in the middle of that orbit,
-must hold the new delays. The model must give the BC0-tagged aligned crossing of that BC0 as the
-first with the new delays for ``BX_OFFSET`` 1, and that of the next BC0 for ``BX_OFFSET`` 0.
+orbit, with links whose gaps end up to four positions apart, and read ``HIST_STATUS`` and then the
+active copy of one ``LINK_DELAY`` word, in turn, once in every crossing from the run's start to two
+orbits after it. ``HIST_STATUS.APPLIED`` must first read set in the crossing that the model gives, and
+every lane word must equal the model's, so the new delays must act from the aligned crossing that the
+model gives. That crossing must be the BC0-tagged aligned crossing of the BC0 at which ``APPLIED`` is
+seen to rise, with no aligned crossing on other delays after it. Every active ``LINK_DELAY`` word read
+must hold the delays of the last aligned crossing before the read or those that act from the
+BC0-tagged aligned crossing of the last BC0 applied before it, so the active copies never show
+delays that are not in force. With the first four windows ``CAPTURE_PHASE`` is 2, and ``APPLIED`` sets
+in the crossing of the BC0 that follows the last capture of the run. The two ``phase1`` tests capture
+in phase 1, so that capture is in the apply cycle of its own BC0. With ``BX_OFFSET`` 1 ``APPLIED``
+must first read set in the crossing after that BC0, the active ``LINK_DELAY`` words read in the middle
+of that orbit must hold the new delays, and the model must give the BC0-tagged aligned crossing of
+that BC0 as the first with them. With ``BX_OFFSET`` 0 the same hold for the next BC0, and the words
+read in the middle of the orbit before it must hold the old delays.
 
 Cluster finder
 --------------
@@ -1197,6 +1202,20 @@ The targets and invariants below are checked on every run of the tests named, ra
      - ``calibration_cases_throughput``
    * - first correct fragment within 64 crossings of a resync from FULL
      - ``readout_resync``
+   * - the output held while L1As ten crossings apart are decided, many of them rejected, then released
+       and a resync that flushes the rest: ``REJECT_COUNT`` with the reject decisions of the flushed
+       events, and every other readout counter, against the model
+     - ``readout_overload_reject``
+   * - L1As three crossings apart, so that the front ends fall over 400 crossings behind and the slots
+       time out, then a resync while the old packets still arrive, with packet headers placed from three
+       cycles before the strobe cycle to eight after it: ``HEADER_MISMATCH`` of every link against the
+       model, which counts a packet checked before the strobe cycle or with its header in it or later
+     - ``readout_overload_mismatch``
+   * - bursts of L1As three crossings apart under a held and a 25% backpressured output, with a resync
+       and an L1A in its crossing inside a burst, and the local port copying every kind with
+       ``ldq_axis_tready`` high in every other cycle: the fragments, the counters and the local words
+       against the model, with the L1A FIFO holding at least 16 entries
+     - ``readout_read_ahead``
    * - two-beat fragments one every two cycles under no backpressure, each against the model: about 80
        flushed fragments at a resync (the last of the L1As before it lost), and runs of empty fragments
        at the busy level of one slot behind events that time out
