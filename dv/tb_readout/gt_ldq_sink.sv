@@ -17,6 +17,7 @@ module gt_ldq_sink (
   localparam logic [1:0] MODE_READY = 2'd0;
   localparam logic [1:0] MODE_RANDOM = 2'd1;
   localparam logic [1:0] MODE_HOLD = 2'd2;
+  localparam logic [1:0] MODE_TOGGLE = 2'd3;
 
   logic [31:0] state = 32'h1;
   logic [31:0] first_valid = '0;
@@ -43,6 +44,7 @@ module gt_ldq_sink (
     case (mode)
       MODE_READY: tready = 1'b1;
       MODE_RANDOM: tready = (state % 100) >= stall_percent;
+      MODE_TOGGLE: tready = cycle[0];
       default: tready = 1'b0;
     endcase
   end

@@ -10,6 +10,8 @@ from top_env import TopEnv
 
 STIM_DIR = Path("stim")
 SINK_READY, SINK_RANDOM, SINK_HOLD = 0, 1, 2
+# local sink only: tready high in every odd cycle
+SINK_TOGGLE = 3
 
 
 class ReadoutEnv(TopEnv):
