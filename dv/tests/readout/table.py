@@ -195,3 +195,8 @@ TESTS += [
     top("readout_overload_mismatch", "test_overload_counters", timeout=1800, public=["gt_readout_tb"],
         env=dict(ENV, COCOTB_TEST_FILTER="mismatch_behind")),
 ]
+# the L1A FIFO read-ahead under bursts at the minimum spacing, held output and a resync, with the local port
+# copying every kind at one word every other cycle
+TESTS += [
+    top("readout_read_ahead", "test_read_ahead", seeds=[1, 2], public=["gt_readout_tb"]),
+]
