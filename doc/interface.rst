@@ -955,7 +955,7 @@ A resync in crossing ``C`` is applied before an L1A in the same crossing, so tha
 3. The builders abort, the block FIFOs and slots are cleared, and the readout inputs drop packets in progress and close nothing.
 4. The next event number is 0, and the throttle returns to READY unless the run queue still holds 16 runs, which keeps it FULL until the output has taken the fragments of the oldest run. The L1A of the resync crossing is classified as if the throttle were READY in either case.
 
-The readout inputs take the resync in its strobe cycle, ahead of the words of that cycle. A packet whose header arrived in an earlier cycle is in progress and is dropped up to its trailer. If its word 1 also arrived before the strobe cycle, it has already been checked, and counted in ``HEADER_MISMATCH`` when it matched no slot. Otherwise it is neither checked nor counted. A packet whose header arrives in the strobe cycle or later is checked against the slots opened after the resync, so a packet of an event before the resync matches no slot, is discarded and counts in ``HEADER_MISMATCH``. An ECR without resync only zeroes the next event number.
+The readout inputs take the resync in its strobe cycle, ahead of the words of that cycle. A packet in progress, whose header arrived in an earlier cycle and which has not ended, is dropped up to its trailer. If its word 1 also arrived before the strobe cycle, it has already been checked, and counted in ``HEADER_MISMATCH`` when it matched no slot. Otherwise it is neither checked nor counted. A packet whose header arrives in the strobe cycle or later is checked against the slots opened after the resync, so a packet of an event before the resync matches no slot, is discarded and counts in ``HEADER_MISMATCH``. An ECR without resync only zeroes the next event number.
 
 Registers
 ---------
