@@ -630,7 +630,8 @@ class ReadoutModel:
         decided = max(entry[1] for entry in entries)
         outcomes = [self._decide([entry[0] for entry in entries], decided).reject]
         if any(len(entry) > 2 for entry in entries):
-            outcomes.append(self._decide([entry[-1] for entry in entries], decided).reject)
+            other = [entry[2] if len(entry) > 2 else entry[0] for entry in entries]
+            outcomes.append(self._decide(other, decided).reject)
         if event.flushed_at is not None and decided >= event.flushed_at - CLOSE_AFTER_TRAILER:
             outcomes.append(False)
         event.decision = self._decide([entry[0] for entry in entries], decided)
