@@ -207,3 +207,16 @@ TESTS += [
     top(f"readout_{case}", "test_ram_paths", public=["gt_readout_tb"], env=dict(ENV, COCOTB_TEST_FILTER=test))
     for case, test in RAM_PATH_CASES.items()
 ]
+# overload cases of the counters: rejects decided and then flushed, and packets of old events still arriving
+# at a resync
+TESTS += [
+    top("readout_overload_reject", "test_overload_counters", public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="reject_then_flushed")),
+    top("readout_overload_mismatch", "test_overload_counters", timeout=1800, public=["gt_readout_tb"],
+        env=dict(ENV, COCOTB_TEST_FILTER="mismatch_behind")),
+]
+# the L1A FIFO read-ahead under bursts at the minimum spacing, held output and a resync, with the local port
+# copying every kind at one word every other cycle
+TESTS += [
+    top("readout_read_ahead", "test_read_ahead", seeds=[1, 2], public=["gt_readout_tb"]),
+]
