@@ -478,3 +478,33 @@ The landed tree of the transverse-energy sums was read again. These cases held f
      - low
      - The specification gives the outcome at ``BX_OFFSET`` 0 (the delays act from the next BC0, no crossing mixes old and new delays) and counts an apply in the cycle of the run's last capture, as the design does. The model stages the delays eight cycles after that capture.
      - ``trigger_hist_apply_phase1_offset1``, ``trigger_hist_apply_phase1_offset0``
+
+Review of the local-DAQ landing
+-------------------------------
+
+The landed tree of the local-DAQ port was read again. These cases held for it and were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The macros give read data only in the cycle after the read. Their models kept ``rd_out`` until the next read, and two units relied on it: the L1A FIFO read-ahead of ``gt_l1b`` kept an entry at the RAM output beside its spare register while new L1A records were written, and the reader of ``gt_ldq`` kept its prefetched pair there while the writer wrote. With models that show the old word in a write cycle and an unknown value after an idle one, descriptors carried unknown event numbers and local copies differed from the main stream. No test could show it, because the models were kinder than the platform's.
+     - high
+     - The macro models give an unknown value after a cycle with ``ce_in`` low and the old word after a write, and the flop form of the RAM wrapper gives x in simulation and a free value in proofs in every cycle that does not follow a read, so unit tests at flop size show the same fault. The L1A FIFO read-ahead takes each read's data into one of two registers in the cycle after the read, and the local-DAQ reader takes it into its current-pair or a new next-pair register then. Every figure is kept: two-beat fragments every two cycles, one local word a cycle, resync at 34.5 crossings. The gate-level runs use the same models.
+     - ``common_ram_*``, ``l1b_smoke``, ``ldq_unit``, ``readout_l1a_fifo_*``, ``readout_read_ahead``, ``readout_ldq_reader_*``, ``readout_spy_traffic``, ``readout_derandomizer_held``, ``readout_back_to_back_*``, ``readout_resync``, the proofs ``l1b_order`` (fails on the old read-ahead in step 9), ``l1b_classes`` and ``ldq`` (fails on the old reader) with read data free outside the cycle after a read, and ``gls_short``
+   * - ``gt_ldq`` and its proof harness picked the type, the length and the calibration bit of a header by literal bit positions, apart from the header that the output handler builds, so a change of the header format could leave the local port selecting by the wrong bits.
+     - low
+     - The header beat and its status bits are one packed structure in ``gt_pkg``, which the output handler builds and ``gt_ldq``, its checkers, the cover modules and the proof harnesses read.
+     - ``ldq_unit``, ``readout_ldq_*``, ``evb_out_smoke``, the proofs ``ldq`` and ``evb_out_*``
+   * - With a histogram window that ends at bunch 0, ``CAPTURE_PHASE`` 1 and ``BX_OFFSET`` 0, ``HIST_STATUS.APPLIED`` and the active ``LINK_DELAY`` copies showed the auto-align delays an orbit before they acted, and the specification asked software to avoid the setting.
+     - medium
+     - At ``BX_OFFSET`` 0 the apply in the cycle of the run's last capture no longer counts. The delays wait in the staging copies, and the next BC0 loads them, sets ``APPLIED`` and puts them in force from its own BC0-tagged crossing. Every other setting is as released, and the restriction has left the specification.
+     - ``trigger_hist_apply_*`` (in every case the delays act from the BC0 at which ``APPLIED`` rises and the active copies never show delays not in force, against the model), ``bxa_hist``, the checker assertion ``late_apply_tag_a``
+   * - The model and the design differed on ``REJECT_COUNT`` and ``HEADER_MISMATCH`` in two overload cases, and the specification did not say what ``HEADER_MISMATCH`` counts at a resync strobe, so the counters were compared with a margin.
+     - low
+     - The model counts the reject decision of an event that a resync later flushes, as specified. The specification gives, in cycles at the ports, which packets near a resync are checked against the old slots, which against the new ones and which are dropped uncounted, as the design does, and the model follows it without a margin.
+     - ``readout_overload_reject``, ``readout_overload_mismatch``, ``readout_runs``
