@@ -140,7 +140,10 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
         # is then its BC0-tagged crossing. An apply more than a cycle before the write takes the
         # delays as they are written, and sets APPLIED with DONE.
         first = end - 1 if bench.cfg["bx_offset"] else end
-        bc0 = next(e for e in bench.log if e["n"] >= first and e["strobe"] and e["cmd"] & BC0)
+        bc0 = next((e for e in bench.log if e["n"] >= first and e["strobe"] and e["cmd"] & BC0), None)
+        assert bc0 is not None, (
+            f"applied in cycle {applied_seen}, run ended in cycle {end}, delays written in cycle "
+            f"{write['n']}, before any BC0 that may apply them")
         late = bc0["n"] <= write["n"] - 2
         bench.late_apply = late
         assert write["out"]["delay_apply"] == int(late), "late apply flag"
