@@ -955,7 +955,13 @@ A resync in crossing ``C`` is applied before an L1A in the same crossing, so tha
 3. The builders abort, the block FIFOs and slots are cleared, and the readout inputs drop packets in progress and close nothing.
 4. The next event number is 0, and the throttle returns to READY unless the run queue still holds 16 runs, which keeps it FULL until the output has taken the fragments of the oldest run. The L1A of the resync crossing is classified as if the throttle were READY in either case.
 
-The readout inputs take the resync in its strobe cycle, ahead of the words of that cycle. A packet in progress, whose header arrived in an earlier cycle and which has not ended, is dropped up to its trailer. If its word 1 also arrived before the strobe cycle, it has already been checked, and counted in ``HEADER_MISMATCH`` when it matched no slot. Otherwise it is neither checked nor counted. A packet whose header arrives in the strobe cycle or later is checked against the slots opened after the resync, so a packet of an event before the resync matches no slot, is discarded and counts in ``HEADER_MISMATCH``. An ECR without resync only zeroes the next event number.
+The readout inputs take a resync 2 cycles after its strobe cycle ``R`` at the ports. The check of a packet's word 1, and of the word that ends the packet, takes effect 3 cycles after that word arrives on the link. In cycles at the link input, a packet with its header in cycle ``H`` and its word 1 in cycle ``W`` is handled as follows:
+
+* with ``W <= R - 2`` it was checked against the slots open before the resync, and counts as `Packet checks`_ gives (in ``HEADER_MISMATCH`` when it matched no slot),
+* with ``H >= R + 2`` it is checked against the slots opened after the resync, so a packet of an event before the resync matches no slot, is discarded and counts in ``HEADER_MISMATCH``,
+* any other packet (``H <= R + 1`` and ``W >= R - 1``) is dropped up to its trailer without a check and counts nowhere.
+
+A header that arrives while the rest of a dropped packet is being discarded starts a new packet, which these rules place by its own ``H`` and ``W``. A packet that filled a slot before the resync counts in ``CRC`` or ``LENGTH`` only when the word that ends it (its trailer, a misplaced trailer marker or the next header) arrives in cycle ``R - 2`` or earlier. ``STRAY_WORDS`` is not affected by a resync. ``MISSING`` and ``TIMEOUT`` count a close when it leaves the link. Closes leave one per cycle, oldest slot first, from 2 cycles after the close, and a close that has not left by cycle ``R + 1`` is dropped and not counted. A slot passed by a packet is closed as missing 3 cycles after the packet's word 1, and a slot that times out at the start of a crossing is closed 3 cycles after that crossing's strobe at the ports, one slot per cycle. An ECR without resync only zeroes the next event number.
 
 Registers
 ---------
