@@ -1281,7 +1281,8 @@ The targets and invariants below are checked on every run of the tests named, ra
    * - L1As three crossings apart, so that the front ends fall over 400 crossings behind and the slots
        time out, then a resync while the old packets still arrive, with packet headers placed from three
        cycles before the strobe cycle to eight after it: ``HEADER_MISMATCH`` of every link against the
-       model, which counts a packet checked before the strobe cycle or with its header in it or later
+       model, which counts a packet with its word 1 at least 2 cycles before the strobe cycle or its
+       header at least 2 cycles after it, and drops the others uncounted
      - ``readout_overload_mismatch``
    * - bursts of L1As three crossings apart under a held and a 25% backpressured output, with a resync
        and an L1A in its crossing inside a burst, and the local port copying every kind with

@@ -11,7 +11,9 @@ from .fragments import (
     truncated, words_of,
 )
 from .halo import selective_flags
-from .readout import FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, TIME_OFF, ReadoutLink, Slot
+from .readout import (
+    FLAG_FORCED, FLAG_HIGH_NB, FLAG_LOW, FLAG_MEDIUM, NUM_LINKS, RESYNC_LAST_CHECKED, TIME_OFF, ReadoutLink, Slot,
+)
 from .runs import RunQueue
 from .timing import CYCLES_PER_XING, ECR, L1A, RESYNC
 
@@ -212,6 +214,9 @@ class ReadoutModel:
             items.append((assert_cycle, 0, 0, "reset", (assert_cycle, release)))
         for crossing in self.crossings:
             items.append((crossing.start, 1, 0, "crossing", crossing))
+            # the link inputs take a resync after the words of its last checked cycle
+            if crossing.commands & RESYNC:
+                items.append((crossing.start + RESYNC_LAST_CHECKED + 1, 2, 0, "inputs", crossing.start))
         for link, words in enumerate(self.link_words):
             for cycle, value in words.items():
                 items.append((cycle, 3, link, "word", value))
@@ -251,6 +256,9 @@ class ReadoutModel:
                     heapq.heappush(later, (cycle + CYCLES_PER_XING, 0.5, sequence, event))
             elif kind == "select":
                 self._select(cycle, payload)
+            elif kind == "inputs":
+                for readout in self.links:
+                    readout.resync_inputs(payload)
             elif cycle >= self.quiet_until:
                 self.links[link].word(cycle, payload)
         while later:
@@ -260,6 +268,7 @@ class ReadoutModel:
         end = self.end if self.end is not None else (items[-1][0] + 1 if items else 0)
         for readout in self.links:
             readout.expire(end)
+            readout.leave(float("inf"))
             self.uncertain += [(readout.link,) + entry for entry in readout.uncertain]
         self._resolve_resync(end, final=True)
         for event in self.events:

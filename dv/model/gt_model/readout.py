@@ -22,6 +22,15 @@ TIME_SCALE = 32
 TIMEOUT_MARGIN = 4
 RESYNC_SLACK = 8
 
+# cycles at the link input, counted from the strobe cycle of a resync at the ports
+RESYNC_LAST_CHECKED = -2
+RESYNC_FIRST_NEW = 2
+RESYNC_LAST_LEAVE = 1
+# a close is made this many cycles after the word 1 that passes its slot or the strobe of its timeout
+# crossing, and leaves the link no earlier than CLOSE_LEAVE cycles after it is made
+CLOSE_MADE = 3
+CLOSE_LEAVE = 2
+
 
 def packet(event, bunch, samples, length=DATA_WORDS):
     """The 78 words of a readout packet; samples holds 25 channels of six samples."""
@@ -142,21 +151,64 @@ class ReadoutLink:
         self.uncertain = []
         self.late = None
         self.dropping = False
+        self.drop_until = None
         self.discarded = []
         self.closed = []
         self.listed_at = []
+        self.ages = {}
+        self.opened = 0
+        self.leaving = []
+        self.next_leave = None
+        self.inputs_resync = None
 
-    def resync(self, cycle):
-        # applied ahead of the word of the strobe cycle, so a packet whose header came earlier is dropped and
-        # a header in the strobe cycle starts a packet that is checked
-        self.counters.listed_slack += sum(count for c, count in self.listed_at if cycle - RESYNC_SLACK <= c <= cycle)
+    def resync_inputs(self, strobe):
+        """The resync as the link inputs take it, applied ahead of the words of cycle strobe - 1.
+
+        A packet whose word 1 came by strobe - 2 has been checked and one whose header comes from
+        strobe + 2 on is checked against the new slots. Every other packet, and the end of a checked
+        packet that comes from strobe - 1 on, is dropped without a count. Closes still waiting to
+        leave after strobe + 1 are dropped too, and their slots stay without a result."""
+        if self.inputs_resync == strobe:
+            return
+        self.inputs_resync = strobe
+        self.leave(strobe + RESYNC_LAST_LEAVE)
+        for _, _, _, slot in self.leaving:
+            slot.result.pop(self.link, None)
+        self.leaving = []
         self.open = []
         self.dropping = self.dropping or self.words is not None
+        self.drop_until = strobe + RESYNC_FIRST_NEW - 1
         self.words = None
         self.target = None
 
+    def resync(self, cycle):
+        # slots opened since the inputs took the resync belong to events that it flushes
+        self.resync_inputs(cycle)
+        self.counters.listed_slack += sum(count for c, count in self.listed_at if cycle - RESYNC_SLACK <= c <= cycle)
+        self.open = []
+
     def open_slot(self, slot):
+        self.ages[id(slot)] = self.opened
+        self.opened += 1
         self.open.append(slot)
+
+    def leave(self, cycle):
+        """Closes as missing or timed out leave one per cycle, oldest slot first, and count as they leave."""
+        while self.leaving:
+            ready = min(entry[0] for entry in self.leaving)
+            when = ready if self.next_leave is None else max(ready, self.next_leave)
+            if when > cycle:
+                return
+            entry = min((e for e in self.leaving if e[0] <= when), key=lambda e: e[1])
+            self.leaving.remove(entry)
+            self.next_leave = when + 1
+            if entry[2] == CLOSE_MISSING:
+                self.counters.missing += 1
+            else:
+                self.counters.timeout += 1
+
+    def _queue_close(self, slot, status, made):
+        self.leaving.append((made + CLOSE_LEAVE, self.ages.get(id(slot), 0), status, slot))
 
     def _result(self, slot, status, kept=None):
         result = LinkResult(status=status, flag=slot.flags[self.link])
@@ -176,25 +228,31 @@ class ReadoutLink:
 
     def expire(self, cycle):
         """Close slots whose timeout crossing starts at or before cycle."""
+        self.leave(cycle)
+        made = {}
         for slot in [s for s in self.open if s.timeout <= cycle]:
             if slot is self.target:
                 self.target = None
                 self.late = slot
             self._close(slot, CLOSE_TIMEOUT, slot.timeout)
-            self.counters.timeout += 1
+            # the slots of one crossing are closed one per cycle
+            made[slot.timeout] = made.get(slot.timeout, slot.timeout + CLOSE_MADE - 1) + 1
+            self._queue_close(slot, CLOSE_TIMEOUT, made[slot.timeout])
 
     def word(self, cycle, value):
         self.expire(cycle)
         if self.dropping:
-            # the rest of a packet dropped by a resync, up to its trailer
-            if is_header(value):
+            # the rest of a packet dropped by a resync, up to its trailer, and headers that the resync drops
+            if is_header(value) and not self._dropped_header(cycle):
                 self.dropping = False
                 self._start(value)
             elif is_trailer(value):
                 self.dropping = False
             return
         if self.words is None:
-            if is_header(value):
+            if is_header(value) and self._dropped_header(cycle):
+                self.dropping = True
+            elif is_header(value):
                 self._start(value)
             else:
                 self.counters.stray_words += 1
@@ -229,12 +287,15 @@ class ReadoutLink:
             if slot.opened <= cycle and slot.event == event and slot.bunch == bunch:
                 for older in self.open[:index]:
                     self._close(older, CLOSE_MISSING, cycle)
-                    self.counters.missing += 1
+                    self._queue_close(older, CLOSE_MISSING, cycle + CLOSE_MADE)
                 self.target = slot
                 return
         self.discard = True
         self.counters.header_mismatch += 1
         self.discarded.append((cycle, event, bunch))
+
+    def _dropped_header(self, cycle):
+        return self.drop_until is not None and cycle <= self.drop_until
 
     def _end_error(self, cycle, length):
         if self.target is not None and self.target in self.open:

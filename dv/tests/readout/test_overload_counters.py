@@ -1,7 +1,7 @@
 import cocotb
 
 from gt_model.fragments import FLUSHED, REJECTED
-from gt_model.readout import is_header
+from gt_model.readout import RESYNC_FIRST_NEW, RESYNC_LAST_CHECKED, is_header
 from gt_model.timing import L1A, RESYNC
 from harness import Setup
 from readout_env import SINK_HOLD, SINK_READY
@@ -130,7 +130,8 @@ async def mismatch_behind(dut):
         dut._log.info("link %d: header %+d cycles from the strobe, %s; %d discards after the resync, "
                       "HEADER_MISMATCH model %d", link, shift, "counted" if checked else "not counted", after,
                       readout.counters.header_mismatch)
-        assert bool(checked) == (shift >= 0 or start + 1 < resync), f"model on link {link}"
+        kept = start + 1 <= resync + RESYNC_LAST_CHECKED or start >= resync + RESYNC_FIRST_NEW
+        assert bool(checked) == kept, f"model on link {link}"
     dut._log.info("%s; resync in cycle %d, front end of link 0 up to %.0f crossings behind", summary(run), resync,
                   late / XING)
     assert not failures, f"{len(failures)} mismatches, first: {failures[0]}"
