@@ -230,6 +230,84 @@ async def packet_checks(dut):
     assert h.result[3][0].status == CLOSE_OK
 
 
+def around_resync(link, strobe, words):
+    """Feed words by cycle to a link, with a resync strobed at the ports in cycle strobe."""
+    taken = False
+    for cycle in sorted(words):
+        if not taken and cycle >= strobe - 1:
+            link.resync_inputs(strobe)
+            taken = True
+        link.word(cycle, words[cycle])
+    link.resync(strobe)
+    link.leave(float("inf"))
+
+
+def placed(start, words):
+    return {start + offset: word for offset, word in enumerate(words)}
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def packets_around_resync(dut):
+    """Packets placed by header and word 1 around a resync, the end of a checked packet, and closes as missing
+    or timed out that leave the link by the cycle after the strobe or are dropped."""
+    strobe = 1000
+
+    # an old packet matches no slot wherever it is checked
+    for shift in range(-5, 5):
+        link = ReadoutLink(0)
+        around_resync(link, strobe, placed(strobe + shift, packet(7, 70, QUIET)))
+        # word 1 by two cycles before the strobe, or the header from two cycles after it
+        checked = shift + 1 <= -2 or shift >= 2
+        assert link.counters.header_mismatch == int(checked), shift
+        assert link.counters.stray_words == 0, shift
+
+    # a header of a dropped packet inside another dropped packet is dropped with it
+    link = ReadoutLink(0)
+    words = placed(strobe - 1, packet(7, 70, QUIET)[:2])
+    words.update(placed(strobe + 1, packet(8, 80, QUIET)))
+    words.update(placed(strobe + 79, packet(9, 90, QUIET)))
+    around_resync(link, strobe, words)
+    assert link.counters.header_mismatch == 1 and link.counters.length == 0 and link.counters.stray_words == 0
+
+    # CRC counts only with the trailer by two cycles before the strobe
+    for last, counted in ((strobe - 2, 1), (strobe - 1, 0)):
+        link = ReadoutLink(0)
+        a = slot(5, 50)
+        link.open_slot(a)
+        bad = packet(5, 50, QUIET)
+        bad[20] ^= 1
+        around_resync(link, strobe, placed(last - 77, bad))
+        assert link.counters.crc == counted and (0 in a.result) == bool(counted), last
+
+    # passed slots close 3 cycles after word 1 and leave one per cycle from 2 cycles later
+    for first, counted in ((strobe - 6, 2), (strobe - 5, 2), (strobe - 4, 1), (strobe - 3, 0)):
+        link = ReadoutLink(0)
+        old = [slot(1, 10), slot(2, 20)]
+        for s in old + [slot(3, 30)]:
+            link.open_slot(s)
+        around_resync(link, strobe, placed(first - 1, packet(3, 30, QUIET)[:10]))
+        assert link.counters.missing == counted, first
+        assert [0 in s.result for s in old] == [k < counted for k in range(2)], first
+
+    # slots that time out together close one per cycle from 3 cycles after the strobe of their crossing
+    for timeout, counted in ((strobe - 8, 2), (strobe - 5, 2), (strobe - 4, 1), (strobe - 3, 0)):
+        link = ReadoutLink(0)
+        for s in (slot(1, 10, timeout=timeout), slot(2, 20, timeout=timeout)):
+            link.open_slot(s)
+        link.expire(timeout)
+        around_resync(link, strobe, {})
+        assert link.counters.timeout == counted, timeout
+
+    # with no resync every close counts
+    link = ReadoutLink(0)
+    for s in (slot(1, 10), slot(2, 20), slot(3, 30), slot(4, 40, timeout=500)):
+        link.open_slot(s)
+    feed(link, 400, packet(3, 30, QUIET))
+    link.expire(500)
+    link.leave(float("inf"))
+    assert link.counters.missing == 2 and link.counters.timeout == 1
+
+
 def fake_frame(capture, xing, bunch, high_tower=None):
     classes = [0] * 32
     if high_tower is not None:
