@@ -2494,6 +2494,228 @@ The chip inputs of ``gt_ldq`` (``ldq_axis_tready`` and ``m_axis_tready``) were t
      - 1370.2
 
 
+Layout of the RAM read-data RTL
+-------------------------------
+
+All fifteen units were laid out with ``make pnr-unit`` on three threads (``PNR_CORES=3``), two at a time, on a machine shared with simulation, proof, synthesis and gate-level jobs at a load average of 7 to 16. ``gt_l1b``, whose L1A FIFO read-ahead now takes the RAM's read data into two registers in the cycle after each read, ran on commit e16898a. ``gt_bxa``, whose auto-align no longer counts the apply in the cycle of a BC0-tagged last capture, ran on commit c84df1b, and the other thirteen units, ``gt_ldq`` with its next-pair register among them, on commit ce6ad5d. The RTL of every unit is the same in the three commits and in the tree that holds this text, except ``gt_l1b``, which changed only in the last of them. Every unit passed ``pnr/check.py`` in its first attempt, and every routed netlist was proved equal to its RTL.
+
+``gt_l1b`` has 82,114 cells after layout, 2,470 fewer than in the transverse-energy set although its second read-ahead register adds 858 flops, and its WC setup slack fell from 409.8 ps to 197.9 ps, the least of the fifteen units. ``gt_ldq`` has 12,488 cells, 987 more than before with its 256-bit next-pair register, and 940.7 ps of WC setup slack. The least hold margins at BC are 5.1 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.6 ps in ``gt_rin``, as before.
+
+The port check (``make pnr-ports`` on the fifteen layouts, every receiver checked) passes for all 44 connections that it follows, and the outputs of the local-DAQ port are within the block's port delays. The descriptor of ``gt_l1b`` reaches ``gt_evb`` at 664.5 ps at WC against 781.2 ps. The least margins are 8.6 ps early at BC on ``rin_evb_rd_data`` and 64.6 ps late at WC on ``csr_tpg_cfg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 6 8 8 7 7 7 7 5 6 6 9
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Routed
+     - Minutes
+     - Routed netlist
+   * - ``gt_tcd``
+     - 1,623
+     - 0
+     - 197
+     - 82
+     - 548.5
+     - 29.2
+     - 778.7
+     - 17.5
+     - 0
+     - yes
+     - 0.6
+     - equivalent
+   * - ``gt_lrx``
+     - 1,625
+     - 0
+     - 239
+     - 58
+     - 1490.5
+     - 38.7
+     - 1653.5
+     - 19.2
+     - 0
+     - yes
+     - 0.5
+     - equivalent
+   * - ``gt_tet``
+     - 6,137
+     - 0
+     - 765
+     - 73
+     - 869.8
+     - 39.7
+     - 1339.4
+     - 18.2
+     - 0
+     - yes
+     - 0.6
+     - equivalent
+   * - ``gt_ttx``
+     - 8,722
+     - 0
+     - 1,094
+     - 70
+     - 1353.7
+     - 65.5
+     - 1610.8
+     - 19.7
+     - 0
+     - yes
+     - 0.6
+     - equivalent
+   * - ``gt_rin``
+     - 14,438
+     - 1
+     - 3,430
+     - 44
+     - 532.5
+     - 62.7
+     - 767.9
+     - 8.6
+     - 0
+     - yes
+     - 1.2
+     - equivalent
+   * - ``gt_srp``
+     - 37,553
+     - 0
+     - 4,691
+     - 67
+     - 817.3
+     - 65.8
+     - 1327.8
+     - 7.2
+     - 0
+     - yes
+     - 1.1
+     - equivalent
+   * - ``gt_clu``
+     - 40,030
+     - 0
+     - 5,150
+     - 60
+     - 682.9
+     - 59.0
+     - 1370.2
+     - 14.0
+     - 0
+     - yes
+     - 1.2
+     - equivalent
+   * - ``gt_cal``
+     - 1,755
+     - 0
+     - 218
+     - 70
+     - 780.5
+     - 25.7
+     - 1307.1
+     - 19.5
+     - 0
+     - yes
+     - 0.5
+     - equivalent
+   * - ``gt_l1b``
+     - 82,114
+     - 20
+     - 61,286
+     - 53
+     - 197.9
+     - 44.8
+     - 1080.9
+     - 24.2
+     - 0
+     - yes
+     - 8.1
+     - equivalent
+   * - ``gt_csr``
+     - 188,250
+     - 2
+     - 30,223
+     - 58
+     - 582.9
+     - 65.5
+     - 1193.9
+     - 5.1
+     - 0
+     - yes
+     - 11.3
+     - equivalent
+   * - ``gt_evb``
+     - 298,705
+     - 8
+     - 58,108
+     - 78
+     - 599.1
+     - 106.3
+     - 952.0
+     - 48.4
+     - 0
+     - yes
+     - 13.3
+     - equivalent
+   * - ``gt_bxa``
+     - 257,067
+     - 1
+     - 35,983
+     - 64
+     - 221.2
+     - 61.7
+     - 662.1
+     - 12.6
+     - 0
+     - yes
+     - 5.9
+     - equivalent
+   * - ``gt_tpg``
+     - 338,312
+     - 0
+     - 45,426
+     - 44
+     - 561.9
+     - 42.1
+     - 1227.2
+     - 14.7
+     - 0
+     - yes
+     - 20.5
+     - equivalent
+   * - ``gt_met``
+     - 24,771
+     - 0
+     - 3,079
+     - 69
+     - 716.6
+     - 61.5
+     - 1423.4
+     - 19.0
+     - 0
+     - yes
+     - 1.1
+     - equivalent
+   * - ``gt_ldq``
+     - 12,488
+     - 2
+     - 7,274
+     - 52
+     - 940.7
+     - 65.9
+     - 1377.0
+     - 14.9
+     - 0
+     - yes
+     - 0.9
+     - equivalent
+
 Not run
 -------
 
