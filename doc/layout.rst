@@ -2497,7 +2497,7 @@ The chip inputs of ``gt_ldq`` (``ldq_axis_tready`` and ``m_axis_tready``) were t
 Layout of the RAM read-data RTL
 -------------------------------
 
-All fifteen units were laid out with ``make pnr-unit`` on three threads (``PNR_CORES=3``), two at a time, on a machine shared with simulation, proof, synthesis and gate-level jobs at a load average of 7 to 16. ``gt_l1b``, whose L1A FIFO read-ahead now takes the RAM's read data into two registers in the cycle after each read, ran on commit e16898a. ``gt_bxa``, whose auto-align no longer counts the apply in the cycle of a BC0-tagged last capture, ran on commit c84df1b, and the other thirteen units, ``gt_ldq`` with its next-pair register among them, on commit ce6ad5d. The RTL of every unit is the same in the three commits and in the tree that holds this text, except ``gt_l1b``, which changed only in the last of them. Every unit passed ``pnr/check.py`` in its first attempt, and every routed netlist was proved equal to its RTL.
+All fifteen units were laid out with ``make pnr-unit`` on three threads (``PNR_CORES=3``), two at a time, on a machine shared with simulation, proof, synthesis and gate-level jobs at a load average of 7 to 16. ``gt_l1b``, whose L1A FIFO read-ahead now takes the RAM's read data into two registers in the cycle after each read, ran on commit e16898a. ``gt_bxa``, whose auto-align no longer counts the apply in the cycle of a BC0-tagged last capture, ran on commit c84df1b, and the other thirteen units, ``gt_ldq`` with its next-pair register among them, on commit ce6ad5d. Since those commits the RTL has changed only in ``gt_l1b`` after commit ce6ad5d, and, after commit c84df1b, in units other than ``gt_bxa`` and in the shared package, whose change moves the fragment header structure that ``gt_bxa`` does not use. Every unit passed ``pnr/check.py`` in its first attempt, and every routed netlist was proved equal to its RTL.
 
 ``gt_l1b`` has 82,114 cells after layout, 2,470 fewer than in the transverse-energy set although its second read-ahead register adds 858 flops, and its WC setup slack fell from 409.8 ps to 197.9 ps, the least of the fifteen units. ``gt_ldq`` has 12,488 cells, 987 more than before with its 256-bit next-pair register, and 940.7 ps of WC setup slack. The least hold margins at BC are 5.1 ps in ``gt_csr``, 7.2 ps in ``gt_srp`` and 8.6 ps in ``gt_rin``, as before.
 
