@@ -600,4 +600,5 @@ The plan was followed with these changes, each reflected in :doc:`interface`:
 * The calibration crossing is decided in its phase 3 at the ports, so only the L1A of a strobe at phase 0 or 1 of that crossing reaches the latency buffer in time to be marked. An L1A of a later misplaced strobe is a physics event.
 * A crossing that a resync strobe cuts short before its phase 3 still decides a pending calibration crossing, so a record can never wait 65,536 crossings for its count to come round, but it fires nothing and does not count as the start of an orbit.
 * The local-DAQ buffer lends an odd cycle that no read takes to a waiting pair, because writes on even cycles alone cannot keep up with back-to-back fragments of odd length.
+* The macros give read data only in the cycle after the read, so the L1A FIFO read-ahead and the local-DAQ reader, which the plan let keep an entry at the RAM output, take every read into registers of their own in that cycle. An entry written into an empty L1A FIFO read-ahead reaches the descriptor register 4 cycles after its commit.
 * Every register access takes one wait state, not only reads of the spy buffer. The address is latched in the setup phase and decoded in the wait state, because the read mux over all register blocks did not fit behind the input delay of ``paddr`` in one cycle.
