@@ -176,4 +176,13 @@ async def check_counters(run, **options):
     return failures
 
 
-__all__ = ["Setup", "traffic_run", "summary", "candidate_events", "check_counters", "L1A"]
+__all__ = ["Setup", "traffic_run", "summary", "candidate_events", "check_counters", "report", "L1A"]
+
+
+# failures of a run logged, and every fragment of it compared
+def report(run, failures):
+    for text in failures[:20]:
+        run.log.error("  %s", text)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    assert run.model.checked == len(run.model.events), \
+        f"{run.model.checked} of {len(run.model.events)} fragments compared"

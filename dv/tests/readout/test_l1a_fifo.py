@@ -6,7 +6,7 @@ from gt_model.showers import SparseSource
 from gt_model.timing import ECR, L1A, RESYNC
 from harness import Setup
 from readout_env import SINK_HOLD, SINK_RANDOM, SINK_READY
-from scenarios import check_counters, start_sink_schedule, summary, traffic_run
+from scenarios import check_counters, report, start_sink_schedule, summary, traffic_run
 
 ORBIT = 128
 SPACING = 3
@@ -55,14 +55,6 @@ def numbers_by_sequence(run, restarts):
         if e.observed is not None:
             current.append(e.observed.event)
     return groups + [current]
-
-
-def report(run, failures):
-    for text in failures[:20]:
-        run.log.error("  %s", text)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
-    assert run.model.checked == len(run.model.events), \
-        f"{run.model.checked} of {len(run.model.events)} fragments compared"
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

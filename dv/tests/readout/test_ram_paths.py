@@ -6,7 +6,7 @@ from gt_model.regs import REGS
 from gt_model.timing import L1A
 from harness import Setup
 from readout_env import SINK_HOLD, SINK_RANDOM
-from scenarios import check_counters, start_sink_schedule, summary, traffic_run
+from scenarios import check_counters, report, start_sink_schedule, summary, traffic_run
 
 ORBIT = 128
 BUSY = 2
@@ -14,14 +14,6 @@ SPY_CAPTURES = 3
 SPY_POLLS = 100
 # idle cycles on the register bus before a read of the spy window
 IDLE_CHOICES = (0, 0, 1, 2, 5, 17, 40)
-
-
-def report(run, failures):
-    for text in failures[:20]:
-        run.log.error("  %s", text)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
-    assert run.model.checked == len(run.model.events), \
-        f"{run.model.checked} of {len(run.model.events)} fragments compared"
 
 
 async def read_beat(env, beat):
