@@ -91,18 +91,18 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As over 23,635 crossings), the same as before the registered descriptor and close valid | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
 | output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 46.0 beats (44 at release 1.0, before the candidate block) | same |
 | stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 90.9 beats | same |
-| suppression off | BUSY asserts, no fragment lost | BUSY reached, 279 of 504 L1As empty, none lost, every fragment bit-exact | same |
+| suppression off | BUSY asserts, no fragment lost | BUSY reached, 278 of 504 L1As empty, none lost, every fragment bit-exact | same |
 | throttle with timing suppression and pile-up (`TLO` 64, `THI` 112, `TIME_PED` 100, `TIME_AMP` 60) | never past WARNING | READY throughout (510 L1As over 23,637 crossings), 19,825 channels listed and 17,860 dropped | `READOUT_LONG=1 make test ONLY='readout_throughput_long_timing_*'` |
 | output occupancy, same run | under 512 beats | high-water mark 91 beats, mean normal fragment 57.1 beats with its timing words | same |
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
-| suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 270 of 493 L1As empty, none lost, every fragment bit-exact | same |
+| suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 269 of 493 L1As empty, none lost, every fragment bit-exact | same |
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
 | mutants | every row killed or proved equivalent, at most two waived | 91 live rows of 100, the 8 latest drawn from the lines changed for the RAM read data and the auto-align apply: 80 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 9 rows left the table because their lines are gone (m78 and m92 went with the rewritten L1A FIFO read-ahead and local-DAQ prefetch) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, in 47 s, 83 s, 39 s and 52 s on the local-DAQ tree at a load average of 15 to 28, the second after a first run past 300 s at that load; the models and the protocol did not change since, and they were not run on this tree | `make model` |
 | formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; the longest is the cover run of `evb_slots` (160.4 s) and the longest proof `l1b_classes` (101.7 s), in the CI run above at a load average of 12 to 18 | `make formal` |
 | cells and area, full size | (reported) | 1,189,953 cells (252,630 registers), 306,992 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the L1A FIFO entry of 858 bits still in its four macros and the local-DAQ buffer in two; largest array in flops 3,520 bits; `gt_l1b` alone 82,114 cells after layout with its second read-ahead register of 858 bits, and `gt_ldq` 12,488 with its 256-bit next-pair register (9,052 cells and 2,176 registers in its own synthesis before it); `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,194,718 cells and 251,521 registers before the fixes of this tree | `make synth` on the RTL of commit e16898a, unchanged since, and for single units the layouts below |
-| setup slack, slow corner, 384 MHz | no negative slack | +385.5 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +757.8 ps by static timing with ideal clocks (+367.5 ps and +797.9 ps before the local-DAQ port) | `make synth` on the RTL of commit 0dd34a0 |
-| hold slack, fast corner, before the clock tree | reported | -19.5 ps (ideal clocks, no hold buffers, repaired by the layout; -19.1 ps before the local-DAQ port) | `make synth` on the RTL of commit 0dd34a0 |
+| setup slack, slow corner, 384 MHz | no negative slack | +346.6 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +759.7 ps by static timing with ideal clocks (+385.5 ps and +757.8 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
+| hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout; -19.5 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
 | equivalence, synthesized netlist against the RTL | proved | equivalent on the RTL of commit 0dd34a0 with the local-DAQ port, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in 8 minutes at a peak of 23 GB, started with 22 GB free at a load average of 2 to 9; two earlier starts on the same netlist, while a gate-level run of another tree held about 11 GB, ended without an answer after 50 and 65 minutes and are not counted as passes; 20 minutes at about 15 GB before the local-DAQ port | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of the RTL of commit e16898a (`make synth` above), with the macro models that give read data only in the cycle after the read: every control output, the local-DAQ valid and last included, known in reset and in the 200 cycles after it (`gls_reset`, 140 s) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model, and every one copied to the local port with every kind selected and checked against the main port and the local-DAQ model, 20 minutes) pass, one after another beside layout and test jobs; `gls_trigger` passed on the local-DAQ tree's netlist and was not run again, because the trigger path did not change; `gls_readout` was not run | `make gls ONLY=gls_reset,gls_short` |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
@@ -117,11 +117,11 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | cover points of the test plan | every point hit | 220 of 220 hit, among them those of the L1A FIFO behind a held output, the local-DAQ reader's next-pair register and the spy buffer read in traffic | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
 | two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (65 of 65 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
-| throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 279 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
+| throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 278 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
 | throughput with the local-DAQ port: the target traffic and the unsuppressed case with every kind selected, prescale 1 and 25% random backpressure on both ports, and the target traffic with `ldq_axis_tready` low throughout | main stream, throttle and output occupancy as without the local port; local drops and high-water mark reported | main stream and throttle identical cycle for cycle to the same run without the local port in all three (seed 1, 24,000 crossings): target traffic READY with a high-water mark of 79 beats (507 L1As), of which 507 copied, none dropped, local high-water mark 344 beats; unsuppressed BUSY reached, high-water mark 1,023 beats (504 L1As), 336 copied and 168 dropped, local high-water mark 1,024 beats; local port stopped, 18 copied and 489 dropped, local high-water mark 1,004 beats | `READOUT_LONG=1 make test ONLY='readout_throughput_long_ldq_*'` |
 | first correct fragment after resync with the local-DAQ port | the main figure unchanged | event 0's last beat at 36.0 crossings without the local port, with it enabled for every kind and `ldq_axis_tready` high, and with it low throughout, the main stream identical cycle for cycle in the three runs (the seed's backpressure differs from that of `readout_resync`) | `make test ONLY=readout_ldq_resync_target` |
 
-The six long throughput runs were repeated on this tree, with the descriptor and the close valid registered, and gave the figures above again, fragment for fragment against the model. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
+All twelve long throughput runs were repeated on the RTL of this tree and gave the figures above, fragment for fragment against the model. The README of the previous tree gave 279 and 270 empty events for the two unsuppressed runs. Those figures were older than that tree, whose RTL (commit dcd918a) gives 278 and 269 when run again with its own testbench, as this tree does. Every fragment of every top-level readout run is compared beat for beat with the Python model, with the trailer CRC checked against `zlib.crc32`. The short throughput entries in the default test set (`readout_throughput_*`) run a shorter version of the same cases.
 
 ## Known issues
 
@@ -131,6 +131,5 @@ The six long throughput runs were repeated on this tree, with the descriptor and
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks of seconds each.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
-- The unsuppressed long throughput runs give one empty event fewer than the release figures: 278 of 504 L1As empty where the README of the previous tree gave 279 (`readout_throughput_long_off`, also with the local-DAQ port and with the sums on), and 269 of 493 where it gave 270 (`readout_throughput_long_timing_off`). BUSY is reached, the high-water mark is 1,023 beats and none is lost, as before, and every fragment matches the model. In this tree an entry written into an empty L1A FIFO read-ahead reaches the descriptor register 4 cycles after its commit instead of 3. A second version that takes the RAM output straight into the descriptor register in the cycle after the read restores the 3 cycles but gave the same 278 and 269, so it was not taken, and the cause of the difference was not found.
 - The model places missing and timeout closes at the cycle in which they leave a link, as the specification gives, but normal and error closes do not queue with them, because the specification gives a normal close only as at most 8 cycles after the trailer. It still lets `RL_COUNT_E.LISTED` and `REJECT_COUNT` fall short by the channels listed within 8 cycles and the reject decisions made within 16 cycles before a resync, whose counts the specification does not fix. `readout_overload_reject` asserts that none of its decisions falls in that margin.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
