@@ -103,7 +103,7 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | cells and area, full size | (reported) | 1,189,953 cells (252,630 registers), 306,992 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the L1A FIFO entry of 858 bits still in its four macros and the local-DAQ buffer in two; largest array in flops 3,520 bits; `gt_l1b` alone 82,114 cells after layout with its second read-ahead register of 858 bits, and `gt_ldq` 12,488 with its 256-bit next-pair register (9,052 cells and 2,176 registers in its own synthesis before it); `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,194,718 cells and 251,521 registers before the fixes of this tree | `make synth` on the RTL of commit e16898a, unchanged since, and for single units the layouts below |
 | setup slack, slow corner, 384 MHz | no negative slack | +346.6 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +759.7 ps by static timing with ideal clocks (+385.5 ps and +757.8 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout; -19.5 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
-| equivalence, synthesized netlist against the RTL | proved | equivalent on the RTL of commit 0dd34a0 with the local-DAQ port, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in 8 minutes at a peak of 23 GB, started with 22 GB free at a load average of 2 to 9; two earlier starts on the same netlist, while a gate-level run of another tree held about 11 GB, ended without an answer after 50 and 65 minutes and are not counted as passes; 20 minutes at about 15 GB before the local-DAQ port | `make equiv` |
+| equivalence, synthesized netlist against the RTL | proved | equivalent on the RTL of commit e16898a, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in 8 minutes, started with 22 GB free on an otherwise idle machine; a first start on the same netlist beside test and simulation jobs was stopped after 22 minutes without an answer and is not counted as a pass | `make equiv` |
 | gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of the RTL of commit e16898a (`make synth` above), with the macro models that give read data only in the cycle after the read: every control output, the local-DAQ valid and last included, known in reset and in the 200 cycles after it (`gls_reset`, 140 s) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model, and every one copied to the local port with every kind selected and checked against the main port and the local-DAQ model, 20 minutes) pass, one after another beside layout and test jobs; `gls_trigger` passed on the local-DAQ tree's netlist and was not run again, because the trigger path did not change; `gls_readout` was not run | `make gls ONLY=gls_reset,gls_short` |
 | unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
