@@ -126,10 +126,10 @@ All twelve long throughput runs were repeated on the RTL of this tree and gave t
 ## Known issues
 
 - `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
-- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's fifteen layouts follows 44 connections between units and the local-DAQ chip port. Outputs of a unit that reach another only through a chip-level path it does not know are not timed.
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's fifteen layouts follows 44 connections between units and the local-DAQ chip port.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
-- The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks of seconds each.
+- The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks, which took 2.8 s to 19.0 s in the CI run above.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - The model places missing and timeout closes at the cycle in which they leave a link, as the specification gives, but normal and error closes do not queue with them, because the specification gives a normal close only as at most 8 cycles after the trailer. It still lets `RL_COUNT_E.LISTED` and `REJECT_COUNT` fall short by the channels listed within 8 cycles and the reject decisions made within 16 cycles before a resync, whose counts the specification does not fix. `readout_overload_reject` asserts that none of its decisions falls in that margin.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
