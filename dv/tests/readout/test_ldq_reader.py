@@ -62,13 +62,20 @@ class LocalPort:
     def presented(self):
         return str(self.dut.ldq_axis_tvalid.value) == "1"
 
+    async def next_cycle(self):
+        """The next cycle, or None from `until` on, where the sink is left ready."""
+        cycle = await self.tick()
+        if cycle >= self.until:
+            self.set(SINK_READY)
+            self.run.ldq_ready_from = cycle
+            return None
+        return cycle
+
     async def toggle(self):
         """Ready in every other cycle until `until`, then ready."""
         while True:
-            cycle = await self.tick()
-            if cycle >= self.until:
-                self.set(SINK_READY)
-                self.run.ldq_ready_from = cycle
+            cycle = await self.next_cycle()
+            if cycle is None:
                 return
             self.set(SINK_READY if cycle % 2 else SINK_HOLD)
             self.follow(cycle)
@@ -80,10 +87,8 @@ class LocalPort:
         hold = None
         quiet = 0
         while True:
-            cycle = await self.tick()
-            if cycle >= self.until:
-                self.set(SINK_READY)
-                self.run.ldq_ready_from = cycle
+            cycle = await self.next_cycle()
+            if cycle is None:
                 return
             if hold is None:
                 boundary = self.position % WORDS_PER_PAIR == 0
