@@ -65,19 +65,19 @@ make regs       # regenerate the register package, C header and register manual
 
 CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and then runs `make coverage`, `make test`, `make formal`, `make mutants`, `make mutant-proofs`, and `make lint` followed by `make elab`, all at once. Every job of these stages (a test run, a Verilator build, a proof, a mutant row, or lint and elab together) holds one slot of a pool with one slot per processor, and each stage starts its longest jobs first by the measured times in `dv/times.tsv` ([dv/README.rst](dv/README.rst)). The machine thus stays busy to the end without running more jobs than it has processors, and a 2-core machine runs the same jobs two at a time. Each stage's output is printed once all have ended, followed by its exit status, wall time and counts, and the last line, `N passed, N failed`, adds up the tests of every stage: cocotb tests on the simulator and under Verilator, mutant rows, mutant proofs and formal proofs, with lint, elab and the coverage report as one check each. A stage that fails fails the run.
 
-The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of this tree (commit 5d7b383), on the 8-core machine with 23 GB, while three long throughput runs and two test runs of other work shared it (load average 4.9 at the start, 12 to 18 during the run and 12.7 at the end). Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
+The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of commit 46e87ad, on the 8-core machine with 23 GB and nothing else running (load average 1.1 at the start, 13 to 15 from the run's own jobs). The only commit after it folds a step of the local-DAQ reader test, whose two entries (`readout_ldq_reader_*`, four runs) were run again and pass. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
 
 | Stage | Jobs | Wall time | Processor time | Longest job |
 |---|---|---|---|---|
-| `make coverage` | 230 runs, 39 Verilator builds, report | 40.8 min | 66.9 min | build of `gt_readout_tb`, 9.5 min |
-| `make test` | 232 runs (675 cocotb tests) | 40.6 min | 118.1 min | `readout_throughput_timing`, 4.7 min |
-| `make mutants` | 91 rows | 33.4 min | 22.4 min | m28, 105 s |
-| `make formal` | 30 proofs and cover runs | 16.3 min | 9.3 min | `evb_slots_cover`, 160 s |
-| `make mutant-proofs` | 11 proofs | 3.8 min | | m80, 192 s |
-| `make lint`, then `make elab` | 33 builds each | 107 s, 6 s | | |
-| whole run, after the installs | | 40.8 min | | |
+| `make coverage` | 230 runs, 39 Verilator builds, report | 24.2 min | 58.7 min | build of `gt_top`, 5.8 min |
+| `make test` | 232 runs (675 cocotb tests) | 24.0 min | 94.7 min | `readout_throughput_timing`, 3.0 min |
+| `make mutants` | 91 rows | 18.9 min | 18.5 min | m64, 77 s |
+| `make formal` | 30 proofs and cover runs | 8.8 min | 9.3 min | `evb_slots_cover`, 133 s |
+| `make mutant-proofs` | 11 proofs | 5.5 min | | m80, 114 s |
+| `make lint`, then `make elab` | 33 builds each | 90 s, 3 s | | |
+| whole run, after the installs | | 24.2 min | | |
 
-A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1478 passed, 0 failed`. It took 40.8 minutes, past the aim of half an hour, on a machine shared with other runs at a load average of 12 to 18. The previous tree's run, with 13 fewer test runs and at a load average of 3 to 15, took 25.6 minutes. With the stages run one after another, CI had taken 63 minutes on the tree before the local-DAQ port at a load average near 3, and the first run with the stages side by side took 19.7 minutes on that tree. A 2-core machine has not been timed. It runs the same jobs two at a time, about 175 minutes of processor time in all, so it needs about an hour and a half, within CI's limit of two hours only while its cores are not shared.
+A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1478 passed, 0 failed` in 24.2 minutes, within the aim of half an hour. An earlier clean-clone run of this tree's RTL and tests (commit 5d7b383), on the same machine shared with three long throughput runs and two test runs of other work at a load average of 12 to 18, passed with the same counts in 40.8 minutes. A 2-core machine has not been timed. It runs the same jobs two at a time, about 180 minutes of processor time in all, so it needs about an hour and a half, within CI's limit of two hours only while its cores are not shared.
 
 Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -99,7 +99,7 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
 | mutants | every row killed or proved equivalent, at most two waived | 91 live rows of 100, the 8 latest drawn from the lines changed for the RAM read data and the auto-align apply: 80 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 9 rows left the table because their lines are gone (m78 and m92 went with the rewritten L1A FIFO read-ahead and local-DAQ prefetch) | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, in 47 s, 83 s, 39 s and 52 s on the local-DAQ tree at a load average of 15 to 28, the second after a first run past 300 s at that load; the models and the protocol did not change since, and they were not run on this tree | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; the longest is the cover run of `evb_slots` (160.4 s) and the longest proof `l1b_classes` (101.7 s), in the CI run above at a load average of 12 to 18 | `make formal` |
+| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; the longest is the cover run of `evb_slots` (132.6 s) and the longest proof `l1b_classes` (60.9 s), in the CI run above | `make formal` |
 | cells and area, full size | (reported) | 1,189,953 cells (252,630 registers), 306,992 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the L1A FIFO entry of 858 bits still in its four macros and the local-DAQ buffer in two; largest array in flops 3,520 bits; `gt_l1b` alone 82,114 cells after layout with its second read-ahead register of 858 bits, and `gt_ldq` 12,488 with its 256-bit next-pair register (9,052 cells and 2,176 registers in its own synthesis before it); `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,194,718 cells and 251,521 registers before the fixes of this tree | `make synth` on the RTL of commit e16898a, unchanged since, and for single units the layouts below |
 | setup slack, slow corner, 384 MHz | no negative slack | +346.6 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +759.7 ps by static timing with ideal clocks (+385.5 ps and +757.8 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
 | hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout; -19.5 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
@@ -129,7 +129,7 @@ All twelve long throughput runs were repeated on the RTL of this tree and gave t
 - The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's fifteen layouts follows 44 connections between units and the local-DAQ chip port.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
-- The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks, which took 2.8 s to 19.0 s in the CI run above.
+- The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks, which took 3.1 s to 17.8 s in the CI run above.
 - Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
 - The model places missing and timeout closes at the cycle in which they leave a link, as the specification gives, but normal and error closes do not queue with them, because the specification gives a normal close only as at most 8 cycles after the trailer. It still lets `RL_COUNT_E.LISTED` and `REJECT_COUNT` fall short by the channels listed within 8 cycles and the reject decisions made within 16 cycles before a resync, whose counts the specification does not fix. `readout_overload_reject` asserts that none of its decisions falls in that margin.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
