@@ -5,6 +5,8 @@ module gt_cal
     input  logic                              rst_n,
     // timing broadcast and settings
     input  gt_timing_t                        tcd_timing,
+    input  logic                              fc_cal_strobe,
+    input  logic             [      FC_W-1:0] fc_cal_cmd,
     input  gt_timing_cfg_t                    csr_timing_cfg,
     input  gt_cal_cfg_t                       csr_cal_cfg,
     input  logic                              csr_cal_start,
@@ -77,6 +79,7 @@ module gt_cal
   gt_cal_events_t                      events_q;
 
   logic                                decide_next_q;
+  logic                                strobe_resync;
   logic                                decide;
   logic                                command_start;
   logic                                command_stop;
@@ -101,9 +104,9 @@ module gt_cal
   logic             [ CAL_DELAY_W-1:0] delay_less_one;
   logic             [CAL_PERIOD_W-1:0] period_less_one;
 
-  // The decision cycle is phase 2 of the broadcast. It is taken from a register
-  // of phase 1, and a resync that begins a crossing there cancels it, which
-  // keeps the phase compare off the decision path.
+  // The decision cycle is phase 2 of the broadcast, phase 3 at the ports. It is
+  // taken from a register of phase 1, which keeps the phase compare off the
+  // decision path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_next_q <= 1'b0;
@@ -112,7 +115,11 @@ module gt_cal
     end
   end
 
-  assign decide = decide_next_q && !tcd_timing.xing_start;
+  // A resync strobe at phase 1 at the ports begins a crossing in the decision
+  // cycle, and one at phase 2 is then only in the port register, so either
+  // cancels the decision.
+  assign strobe_resync = fc_cal_strobe && fc_cal_cmd[FC_RESYNC];
+  assign decide = decide_next_q && !tcd_timing.xing_start && !strobe_resync;
 
   // start and stop requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,6 +395,9 @@ module gt_cal
     tcd_timing.running,
     tcd_timing.orbit,
     tcd_timing.bc0,
+    fc_cal_cmd[FC_L1A],
+    fc_cal_cmd[FC_BC0],
+    fc_cal_cmd[FC_ECR],
     csr_timing_cfg.capture_phase,
     csr_timing_cfg.bx_offset,
     csr_cal_cfg.zs_mode

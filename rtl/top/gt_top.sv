@@ -520,6 +520,8 @@ module gt_top
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .tcd_timing      (tcd_timing),
+      .fc_cal_strobe   (fc_strobe_q),
+      .fc_cal_cmd      (fc_cmd_q),
       .csr_timing_cfg  (csr_timing_cfg),
       .csr_cal_cfg     (csr_cal_cfg),
       .csr_cal_start   (csr_cal_start),
