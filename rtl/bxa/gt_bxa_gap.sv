@@ -46,6 +46,7 @@ module gt_bxa_gap
   logic                                      delay_write_q;
   logic [   NUM_LINKS-1:0][     DELAY_W-1:0] delay_q;
 
+  logic                                      finish;
   logic                                      late;
   logic [   NUM_LINKS-1:0]                   near;
   logic [   NUM_LINKS-1:0]                   gap_end;
@@ -121,7 +122,9 @@ module gt_bxa_gap
     end
   end
 
-  assign late = finish_q && auto_align && (apply_seen_q || csr_bxa_apply);
+  // a command in the cycle of the last step abandons the run as well
+  assign finish = finish_q && !csr_bxa_hist_start;
+  assign late   = finish && auto_align && (apply_seen_q || csr_bxa_apply);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +132,8 @@ module gt_bxa_gap
       delay_write_q <= 1'b0;
       delay_apply_q <= 1'b0;
     end else begin
-      finish_q      <= hist_gap_end && !hist_gap_start;
-      delay_write_q <= finish_q && auto_align;
+      finish_q      <= hist_gap_end && !hist_gap_start && !csr_bxa_hist_start;
+      delay_write_q <= finish && auto_align;
       delay_apply_q <= late;
     end
   end
@@ -140,7 +143,7 @@ module gt_bxa_gap
       no_gap_q       <= '0;
       out_of_range_q <= '0;
       result_phase_q <= '0;
-    end else if (finish_q) begin
+    end else if (finish) begin
       no_gap_q       <= ~found_q;
       out_of_range_q <= out_of_range;
       result_phase_q <= phase_q;
@@ -148,7 +151,7 @@ module gt_bxa_gap
   end
 
   always_ff @(posedge clk) begin
-    if (finish_q) begin
+    if (finish) begin
       delay_q <= delay;
     end
   end
@@ -162,7 +165,7 @@ module gt_bxa_gap
     end else begin
       if (csr_bxa_hist_start) begin
         done_q <= 1'b0;
-      end else if (finish_q) begin
+      end else if (finish) begin
         done_q <= 1'b1;
       end
       if (csr_bxa_hist_start) begin

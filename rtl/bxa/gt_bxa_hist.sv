@@ -81,6 +81,7 @@ module gt_bxa_hist
   gt_bxa_step_t                                      step_s6_q;
 
   logic                                              run_start;
+  logic                                              run_cut;
   logic         [     BUNCH_W-1:0]                   start_s1;
   logic         [     BUNCH_W-1:0]                   mask_start_s1;
   logic         [ ORBIT_LEN_W-1:0]                   window_s2;
@@ -113,8 +114,11 @@ module gt_bxa_hist
     return remainder;
   endfunction
 
-  // run control, starting on the first BC0 after the command
+  // Run control, starting on the first BC0 after the command. The command
+  // abandons a run in progress at once, and a new run or the command cuts the
+  // captures in flight, so an abandoned pass never reaches its end.
   assign run_start = timing_bc0 && (pending_q || csr_bxa_hist_start);
+  assign run_cut   = run_start || csr_bxa_hist_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +134,7 @@ module gt_bxa_hist
       if (run_start) begin
         active_q <= 1'b1;
         origin_q <= timing_orbit;
-      end else if (end_s6_q) begin
+      end else if (csr_bxa_hist_start || end_s6_q) begin
         active_q <= 1'b0;
       end
     end
@@ -200,7 +204,7 @@ module gt_bxa_hist
     if (!rst_n) begin
       valid_s3_q <= 1'b0;
     end else begin
-      valid_s3_q <= valid_s2_q && !run_start;
+      valid_s3_q <= valid_s2_q && !run_cut;
     end
   end
 
@@ -234,8 +238,8 @@ module gt_bxa_hist
       update_s4_q <= 1'b0;
       end_s4_q    <= 1'b0;
     end else begin
-      update_s4_q <= valid_s3_q && pass_within && inside_s3_q && !run_start;
-      end_s4_q    <= end_s3 && !run_start;
+      update_s4_q <= valid_s3_q && pass_within && inside_s3_q && !run_cut;
+      end_s4_q    <= end_s3 && !run_cut;
     end
   end
 
@@ -270,8 +274,8 @@ module gt_bxa_hist
       update_s5_q <= 1'b0;
       end_s5_q    <= 1'b0;
     end else begin
-      update_s5_q <= update_s4_q && !run_start;
-      end_s5_q    <= end_s4_q && !run_start;
+      update_s5_q <= update_s4_q && !run_cut;
+      end_s5_q    <= end_s4_q && !run_cut;
     end
   end
 
@@ -303,8 +307,8 @@ module gt_bxa_hist
       update_s6_q <= 1'b0;
       end_s6_q    <= 1'b0;
     end else begin
-      update_s6_q <= update_s5_q && !run_start;
-      end_s6_q    <= end_s5_q && !run_start;
+      update_s6_q <= update_s5_q && !run_cut;
+      end_s6_q    <= end_s5_q && !run_cut;
     end
   end
 
