@@ -87,7 +87,7 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 |---|---|---|---|
 | primitive latency | 32 cycles on every crossing | 32 cycles on every scored crossing of every lane, candidates included (295, 475, 187, 294 and 474 crossings on five seeds, capture phases 5, 7, 2, 0 and 1; 123 crossings in each test of `trigger_lock` with errors and unlock); the transverse-energy sums on lane 2 at the same latency on 891 of 891 crossings of each of five random seeds | `make test ONLY=trigger_top,trigger_lock,trigger_met_random` |
 | relock after a word slip | within 4 clean frames | locked again on the third clean frame with `UNLOCK_COUNT` 15 | `make test ONLY=trigger_lock` |
-| single corrupted frame | costs only its crossing | only that crossing differs from a clean run | `make test ONLY=trigger_lock` |
+| single corrupted frame | costs only its crossing | a CRC error, a bad marker and a bunch mismatch, each on one link, change that link's aligned record only in the bad frame's own crossing, against a model run of the same stimulus with the frame restored; no lock lost, and every lane word bit-exact against the model | `make test ONLY=trigger_lock` |
 | throttle at 1 MHz Poisson L1A, 25% backpressure, selective suppression | never past WARNING | READY throughout (507 L1As over 23,635 crossings), the same as before the registered descriptor and close valid | `READOUT_LONG=1 make test ONLY='readout_throughput_long_*'` |
 | output occupancy, same run | under 512 beats | high-water mark 79 beats, mean normal fragment 46.0 beats (44 at release 1.0, before the candidate block) | same |
 | stress case, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 180 beats, mean fragment 90.9 beats | same |
