@@ -2,7 +2,8 @@
 """Results of unit layouts, one row per unit folder of make pnr.
 
 Fails on a missing report or section, a line it cannot read, an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner, a launching latency in the SDC that
+violation, negative setup, hold, recovery or removal slack at either corner, a reset whose
+recovery or removal has no timed path, a launching latency in the SDC that
 did not take effect or exceeds the unit's earliest register clock at either corner and, with
 --equiv, a routed netlist not proved equal to its RTL.
 """
@@ -13,7 +14,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 class ReportError(Exception):
@@ -174,6 +175,7 @@ def main():
 
     print(f"{'unit':6s} {'cells':>7s} {'macros':>6s} {'area um2':>9s} {'util':>5s} "
           f"{'WC setup':>8s} {'WC hold':>7s} {'BC setup':>8s} {'BC hold':>7s} "
+          f"{'WC rec':>7s} {'WC rem':>7s} {'BC rec':>7s} {'BC rem':>7s} "
           f"{'launch':>6s} {'WC clk':>6s} {'BC clk':>6s} "
           f"{'DRC':>4s} {'routed':>6s} {'min':>5s}  equivalence")
     failed = False
@@ -186,7 +188,9 @@ def main():
             continue
         print(f"{row['unit']:6s} {row['cells']:7d} {row['macros']:6d} {row['area']:9.0f} "
               f"{row['util']:4.0f}% {row['WC setup']:8.1f} {row['WC hold']:7.1f} "
-              f"{row['BC setup']:8.1f} {row['BC hold']:7.1f} {row['launch']:6.1f} "
+              f"{row['BC setup']:8.1f} {row['BC hold']:7.1f} "
+              f"{row['WC recovery']:7.1f} {row['WC removal']:7.1f} "
+              f"{row['BC recovery']:7.1f} {row['BC removal']:7.1f} {row['launch']:6.1f} "
               f"{row['WC clock latency']:6.1f} {row['BC clock latency']:6.1f} {row['drc']:4d} "
               f"{'yes' if row['routed'] else 'no':>6s} {row['minutes']:5.1f}  {row['equiv']}")
         for failure in row["failures"]:

@@ -31,7 +31,18 @@ foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
     puts $out "== $corner $check"
     puts $out [signoff_capture [list report_checks -path_delay $delay -corner $corner \
-      -group_path_count 1 -digits 1]]
+      -path_group clk -group_path_count 1 -digits 1]]
+  }
+}
+
+# Recovery and removal of the asynchronous clears at each corner. The unit's rst_n is the
+# synchronized reset and is timed against clk, so a missing path means the reset went untimed.
+set ::sta_recovery_removal_checks_enabled 1
+foreach corner {WC BC} {
+  foreach {check delay} {recovery max removal min} {
+    puts $out "== $corner $check"
+    puts $out [signoff_capture [list report_checks -path_delay $delay -corner $corner \
+      -path_group asynchronous -group_path_count 1 -digits 1]]
   }
 }
 
@@ -42,8 +53,7 @@ foreach corner {WC BC} {
   puts $out [signoff_capture [list report_clock_latency -clock clk -corner $corner -digits 1]]
 }
 
-# latest hold delay of a data input, to show that the stated latency took effect; rst_n is
-# false-pathed and has no arrival
+# latest hold delay of a data input, to show that the stated latency took effect
 set latest_hold 0
 foreach port [all_inputs -no_clocks] {
   set arrival [get_property $port arrival_min]

@@ -147,6 +147,9 @@ if {[llength $held_outputs] > 0} {
     [get_ports $held_outputs]
 }
 
-# rst_n is asynchronous and enters only the reset synchronizer, whose output flop is timed
-# as a data path; the reset net itself is left untimed until the layout buffers it
-set_false_path -from [get_ports rst_n]
+# The chip's rst_n is asynchronous and enters only the reset synchronizer. The rst_n of a unit
+# top is the synchronized reset, which a register on the block's clock launches, so it keeps
+# the port delays above and its recovery and removal are timed.
+if {[current_design] eq "gt_top"} {
+  set_false_path -from [get_ports rst_n]
+}
