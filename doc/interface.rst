@@ -276,13 +276,13 @@ Histogram alignment
 
 A histogram run measures the phase of every link from an orbit gap. It starts on the first BC0 after a write of ``CMD.HIST_START`` and lasts ``HIST_CFG.ORBITS`` orbits (1 to 255, 0 acts as 1). ``HIST_STATUS.BUSY`` is set from the write until the run ends.
 
-The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count. Pass ``k`` of the run starts at window index 0 in orbit ``O0 + k`` and continues past BC0 when the window crosses it, so a bunch below ``WINDOW_START mod N`` belongs to the pass of the previous orbit. ``CMD.HIST_START`` during a run restarts it at the next BC0, and ``DONE`` and ``APPLIED`` clear on the command. The phases of the previous run stay readable until the new run ends.
+The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count. Pass ``k`` of the run starts at window index 0 in orbit ``O0 + k`` and continues past BC0 when the window crosses it, so a bunch below ``WINDOW_START mod N`` belongs to the pass of the previous orbit. ``DONE`` and ``APPLIED`` clear on every write of ``CMD.HIST_START``. A write during a run abandons that run at the command, and a new run starts at the next BC0. ``DONE`` then stays clear and ``BUSY`` set until the new run ends, the phases of the previous run stay readable until then, and the abandoned run stages no delays.
 
-During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which an occupied position follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
+During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which a position that is not near empty follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
 
-When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the first BC0 whose apply is not earlier than the capture that ends the run, when ``HIST_STATUS.APPLIED`` is set. An apply in the cycle of that capture counts when ``BX_OFFSET`` is at least 1, and one in an earlier cycle of the same crossing does not. The delays are staged eight cycles after that capture. When the apply comes before them, which happens only for a window that ends within a crossing of BC0, they are loaded into the active copies together with the staging write, at most nine cycles after the apply cycle, and ``APPLIED`` is set together with ``DONE``. Either way they take effect from the BC0-tagged aligned crossing of that BC0.
+When ``HIST_CFG.AUTO_ALIGN`` is set, the run computes ``P``, the largest phase among links with a gap, and gives each such link the delay ``P - phase``. A link whose new delay would exceed 15 sets its bit in ``HIST_OUT_OF_RANGE`` (only with auto-align) and keeps its active delay. All 32 delays, the kept ones included, are written to the staging copies of ``LINK_DELAY0`` to ``LINK_DELAY3``, which replaces any value that software staged, and applied at the first BC0 whose apply is not earlier than the capture that ends the run, when ``HIST_STATUS.APPLIED`` is set. An apply in the cycle of that capture counts when ``BX_OFFSET`` is at least 1, and one in an earlier cycle of the same crossing does not. The delays are staged nine cycles after that capture. When the apply comes before them, which happens only for a window that ends within a crossing of BC0, they are loaded into the active copies together with the staging write, at most nine cycles after the apply cycle, and ``APPLIED`` is set together with ``DONE``. Either way they take effect from the BC0-tagged aligned crossing of that BC0.
 
-With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is in the apply cycle of its own BC0. With ``BX_OFFSET`` of 1 or more the BC0-tagged aligned crossing of that BC0, ``BX_OFFSET`` crossings later, is the first to use the new delays. With ``BX_OFFSET`` 0 the capture that ends the run is itself the BC0-tagged aligned crossing and has taken the old delays, which is why that apply does not count. The delays are then written to the staging copies only, eight cycles after that capture. ``DONE`` is set, while ``APPLIED`` stays clear and the active copies keep the old delays. The apply of the next BC0, one orbit later, loads the staging copies into the active copies and sets ``APPLIED``, and the delays take effect from the BC0-tagged aligned crossing of that BC0, which is its capture in the apply cycle. A write to ``LINK_DELAY0`` to ``LINK_DELAY3`` between the staging write and that apply changes the staged bytes that it writes, as for any staged word, and the apply loads the result and sets ``APPLIED`` all the same.
+With a window that ends at bunch 0 and ``CAPTURE_PHASE`` 1, the capture that ends the run is in the apply cycle of its own BC0. With ``BX_OFFSET`` of 1 or more the BC0-tagged aligned crossing of that BC0, ``BX_OFFSET`` crossings later, is the first to use the new delays. With ``BX_OFFSET`` 0 the capture that ends the run is itself the BC0-tagged aligned crossing and has taken the old delays, which is why that apply does not count. The delays are then written to the staging copies only, nine cycles after that capture. ``DONE`` is set, while ``APPLIED`` stays clear and the active copies keep the old delays. The apply of the next BC0, one orbit later, loads the staging copies into the active copies and sets ``APPLIED``, and the delays take effect from the BC0-tagged aligned crossing of that BC0, which is its capture in the apply cycle. A write to ``LINK_DELAY0`` to ``LINK_DELAY3`` between the staging write and that apply changes the staged bytes that it writes, as for any staged word, and the apply loads the result and sets ``APPLIED`` all the same.
 
 The histogram RAM is not cleared. The first orbit of a run writes without reading, so no count from before the run is used.
 
