@@ -189,7 +189,7 @@ A run is held as its first event number, its count, a flushed bit and a renumber
 
 The run queue has 16 entries, and the throttle is FULL while it holds 16 runs. No depth is enough on its own, because repeated resyncs or event-counter resets while the output is held can start any number of runs (counterexamples 2 and 3). When the queue cannot take a new run, two runs are merged. A merge of the two oldest runs keeps the first number and count of the older one, adds the count of the younger one, and sets the renumbered bit. A join adds the L1A to the newest run and sets its renumbered bit. Either way exactly one fragment per L1A leaves in L1A order, but the merged run no longer knows where its event numbers restart. Normal, reject and empty fragments take their number from their L1A FIFO entry and stay exact. Lost and flushed fragments are numbered on from the fragment before them, so past the point of the merge their numbers are not their own.
 
-Every fragment taken from a run whose renumbered bit is set carries status bit 9 in its header, and every merge or join counts in ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``, so no merge goes unreported. The output handler reads the bit when it selects a fragment, a few cycles before the header beat is presented, so a fragment whose header beat is first presented within 8 cycles of the merging L1A's strobe may miss it. Its own number is exact in that case, because a merge only changes the numbers of the younger part. A merge needs 16 resyncs or event-counter resets, each followed by an L1A, while events from before the first of them are still pending.
+Every fragment taken from a run whose renumbered bit is set carries status bit 9 in its header, and every merge or join counts in ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``, so no merge goes unreported. The output handler reads the bit when it selects a fragment, once the header beat of the fragment before it has been presented, which under backpressure can be long before its own. A fragment whose own header beat, or that of the fragment before it, is first presented no later than 8 cycles after the merging L1A's strobe may therefore miss it. Its own number is exact in that case, because a merge only changes the numbers of the younger part. A merge needs 16 resyncs or event-counter resets, each followed by an L1A, while events from before the first of them are still pending.
 
 Resync and event-counter reset
 ------------------------------

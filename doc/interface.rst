@@ -551,7 +551,7 @@ Every pending L1A belongs to one run of the run queue, which holds at most 16 ru
 * if the second oldest run is flushed, the two oldest runs become one merged run and the L1A starts a new run,
 * otherwise the L1A joins the newest run, which becomes a merged run.
 
-A merge keeps one fragment per L1A in L1A order. Normal, empty and rejected fragments keep their own event numbers. A lost or flushed fragment carries the number of the fragment before it in the same run plus one (modulo ``2**24``). The first fragment taken from a run carries the number of the run's first L1A, and a merge of two runs keeps that of the older one. In a merged run a lost or flushed fragment may therefore carry another number than its L1A's own. Every fragment of a merged run that is selected for output after the merge carries header status bit 9 (renumbered), whatever its type, with one exception: a fragment whose header beat is first presented within 8 cycles of the strobe of the merging L1A may carry the bit or not. Every merge adds one to ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``.
+A merge keeps one fragment per L1A in L1A order. Normal, empty and rejected fragments keep their own event numbers. A lost or flushed fragment carries the number of the fragment before it in the same run plus one (modulo ``2**24``). The first fragment taken from a run carries the number of the run's first L1A, and a merge of two runs keeps that of the older one. In a merged run a lost or flushed fragment may therefore carry another number than its L1A's own. Every fragment of a merged run that is selected for output after the merge carries header status bit 9 (renumbered), whatever its type, with one exception. A fragment whose own header beat, or that of the fragment before it, is first presented no later than 8 cycles after the strobe of the merging L1A may carry the bit or not, and then carries its own number. Every merge adds one to ``RUN_MERGES`` and raises ``IRQ_STATUS.RUN_MERGE``.
 
 A merge needs 16 resyncs or ECRs, each followed by an L1A, while events from before the first of them are still pending, which only a stopped output allows.
 
