@@ -961,7 +961,7 @@ The readout inputs take a resync 2 cycles after its strobe cycle ``R`` at the po
 * with ``H >= R + 2`` it is checked against the slots opened after the resync, so a packet of an event before the resync matches no slot, is discarded and counts in ``HEADER_MISMATCH``,
 * any other packet (``H <= R + 1`` and ``W >= R - 1``) is dropped up to its trailer without a check and counts nowhere.
 
-A header that arrives while the rest of a dropped packet is being discarded starts a new packet, which these rules place by its own ``H`` and ``W``. A packet that filled a slot before the resync counts in ``CRC`` or ``LENGTH`` only when the word that ends it (its trailer, a misplaced trailer marker or the next header) arrives in cycle ``R - 2`` or earlier. ``STRAY_WORDS`` is not affected by a resync. ``MISSING`` and ``TIMEOUT`` count a close when it leaves the link. Closes leave one per cycle, oldest slot first, from 2 cycles after the close, and a close that has not left by cycle ``R + 1`` is dropped and not counted. A slot passed by a packet is closed as missing 3 cycles after the packet's word 1, and a slot that times out at the start of a crossing is closed 3 cycles after that crossing's strobe at the ports, one slot per cycle. An ECR without resync only zeroes the next event number.
+A packet of an event before the resync that has the event number and bunch count of an event after it cannot be told from that event's packet, so the front end must send it before that event's L1A. A header that arrives while the rest of a dropped packet is being discarded starts a new packet, which these rules place by its own ``H`` and ``W``. A packet that filled a slot before the resync counts in ``CRC`` or ``LENGTH`` only when the word that ends it (its trailer, a misplaced trailer marker or the next header) arrives in cycle ``R - 2`` or earlier. ``STRAY_WORDS`` is not affected by a resync. ``MISSING`` and ``TIMEOUT`` count a close when it leaves the link. Closes leave one per cycle, oldest slot first, from 2 cycles after the close, and a close that has not left by cycle ``R + 1`` is dropped and not counted. A slot passed by a packet is closed as missing 3 cycles after the packet's word 1, and a slot that times out at the start of a crossing is closed 3 cycles after that crossing's strobe at the ports, one slot per cycle. An ECR without resync only zeroes the next event number.
 
 Registers
 ---------
