@@ -1089,7 +1089,7 @@ Orbits of 64 to 256 crossings are used in every test.
    * - throughput with timing suppression
      - the throughput traffic with pile-up, ``TIME_CFG.MODE`` 2, ``TLO`` 64, ``THI`` 112, ``TIME_PED`` 100 and ``TIME_AMP`` 60; the same limits as the throughput target, with the mean normal fragment reported, and the same traffic with ``ZS_CFG.MODE`` 0 reaches BUSY with every L1A still giving a fragment
    * - single bad frame
-     - only the crossing of the bad frame differs from a clean run
+     - with ``UNLOCK_COUNT`` 2 or more, the bad frame costs the input of its own crossing, shifts no timing and costs no lock, and only the primitives and tower error bits that the filter and the error window take from its crossing differ from a clean run
    * - relock
      - after a word slip the link is locked again at the end of the fourth clean frame, with ``UNLOCK_COUNT`` 15
    * - resync
