@@ -210,7 +210,7 @@ The fast-command word is sampled in the cycle of ``fc_strobe_i``:
    * - 3
      - event-counter reset (ECR)
 
-A strobe belongs to the crossing that begins in its cycle. A strobe is expected at phase 0 of every crossing. A strobe at another phase, or phase 0 without a strobe, raises out-of-sync (``OOS_CAUSE.STROBE_PHASE`` or ``OOS_CAUSE.STROBE_MISSING``). The L1A, resync and ECR of a misplaced strobe are executed in the crossing in progress. Its BC0 is ignored, because that crossing already has its bunch count. A crossing without a strobe has no commands.
+A strobe belongs to the crossing that begins in its cycle. A strobe is expected at phase 0 of every crossing. A strobe at another phase that does not carry resync, or phase 0 without a strobe, raises out-of-sync (``OOS_CAUSE.STROBE_PHASE`` or ``OOS_CAUSE.STROBE_MISSING``). The L1A, resync and ECR of a misplaced strobe are executed in the crossing in progress. Its BC0 is ignored, because that crossing already has its bunch count. A crossing without a strobe has no commands.
 
 A strobe that carries resync is accepted at any phase and redefines phase 0, so the timing can be recovered after the timing receiver relocks. The crossing then in progress is cut short, and the strobe begins a new crossing. The trigger path skips the capture of any crossing that would begin less than 8 cycles after the previous capture, so one crossing may have no trigger output frame and no latency-buffer record. An L1A that later reads that record finds it stale (see `Latency buffer`_). The phase shift also moves the trigger output frames by the same number of cycles.
 
@@ -260,7 +260,7 @@ A record carries the five strips, the header's bunch count and BC0 flag, the err
 Alignment
 ---------
 
-Once per crossing, in the cycle whose phase equals ``TIMING_CFG.CAPTURE_PHASE``, the newest record of every link is captured. The newest record includes one that completes in the capture cycle. A locked link that has delivered no new record since the previous capture is captured again with its previous record. This is the capture of crossing ``X``, where ``X`` is the crossing count of the capture cycle. Capture starts in the first crossing after reset.
+Once per crossing, in the cycle whose phase equals ``TIMING_CFG.CAPTURE_PHASE``, the newest record of every link is captured. The newest record includes one that completes in the capture cycle. A locked link that has delivered no new record since the previous capture is captured again with its previous record. This is the capture of crossing ``X``, where ``X`` is the crossing count of the capture cycle. Capture starts in the first crossing after reset. A capture is made only 8 or more cycles after the previous one, so lowering ``CAPTURE_PHASE`` at an apply leaves one crossing without a capture, and raising it never gives a crossing two.
 
 Each link has a delay ``d`` of 0 to 15 crossings (registers ``LINK_DELAY0`` to ``LINK_DELAY3``). The aligned crossing of capture ``X`` takes, for every link, the record captured ``d`` captures earlier. Captures before the first after reset give an unlocked record. The aligned crossing carries:
 
@@ -492,7 +492,7 @@ Positions are (row, column). Every out port sends one word per aligned crossing,
 
 An in port keeps its words in a ring of 16 entries that follows the crossing count, so the words on either side of an orbit wrap never share an entry, whatever the orbit length. A word with stamp ``s`` is placed relative to the newest out word sent no later than the cycle after the word arrives, with tag ``X`` and aligned bunch count ``b``. The word goes to entry ``(X + d) mod 16``, where ``d`` is ``s - b``, less ``N`` when ``s - b`` is at least ``N - floor(N / 2)``, and plus ``N`` when ``s - b`` is below ``-floor(N / 2)``. This is the entry of the crossing that the stamp names, taken within half an orbit of the newest out word. Until the first out word after reset, the entry is ``s mod 16``. Each entry keeps the newest word placed in it. A stored word is emptied by the lookup that finds it on time, or else by the second lookup of its entry after it arrived, so a neighbour that stops sending is never taken for one that is on time an orbit later.
 
-The halo of the aligned crossing with tag ``X`` and bunch count ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for that crossing are sent, in the same cycle of the crossing. The port's halo is on time when the word in entry ``X mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing. After ``HALO_DEADLINE`` is lowered, crossings whose lookup cycle has already passed get no flag part, so an L1A that reads them finds a stale flag part and forces every flag.
+The halo of the aligned crossing with tag ``X`` and bunch count ``B`` is looked up ``SRP_CFG.HALO_DEADLINE`` crossings (1 to 15, 0 acts as 1) after the tile's own out words for that crossing are sent, in the same cycle of the crossing. The port's halo is on time when the word in entry ``X mod 16`` has stamp ``B`` and arrived before the lookup cycle. Otherwise the halo is missing, which counts in the port's ``HALO_COUNT``, sets its bit in ``HALO_MISSING`` and raises ``IRQ_STATUS.HALO_MISSING``. A port whose bit in ``SRP_CFG.HALO_ENABLE`` is clear contributes nothing and is never missing. After ``HALO_DEADLINE`` is lowered, crossings whose lookup cycle has already passed get no flag part, so an L1A that reads them finds a stale flag part and forces every flag. After ``HALO_DEADLINE`` is raised, a crossing not yet looked up is looked up at the new deadline, so every crossing is looked up once.
 
 A word for crossing ``X`` that arrives after the lookup of crossing ``X - 16`` and before its own lookup is therefore on time unless a later word is placed in its entry. A word outside that window shares its entry with the word of crossing ``X - 16`` or ``X + 16``, and one of the two halos can be missing. Either way readout is widened and never narrowed.
 
@@ -596,7 +596,7 @@ Start and stop
 
 ``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe at the ports comes in the cycle before the write completes or later, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write. A stop leaves the step, the pulse number and the pass count as they are. A start or stop in the crossing that would end a single sequence ends it without setting ``DONE``.
 
-Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing. A crossing that a resync strobe cuts short before its phase 3 at the ports still decides a pending calibration crossing that it is, but it fires nothing and is not counted as the first crossing of an orbit, so a resync that cuts a crossing of bunch count 0 delays the schedule by an orbit.
+Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing. A resync strobe at phase 1 or 2 at the ports cuts the crossing short for the sequencer. That crossing still decides a pending calibration crossing that it is, but it fires nothing and is not counted as the first crossing of an orbit, so a resync that cuts a crossing of bunch count 0 delays the schedule by an orbit. A resync strobe at phase 3 or later at the ports does not cut the crossing short for the sequencer.
 
 Firing
 ~~~~~~
@@ -656,7 +656,7 @@ Front ends keep bit 15 of every sample clear, so that no data word carries a mar
 Packet checks
 ~~~~~~~~~~~~~
 
-When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until its packet ends or the link closes it. A packet ends in the cycle of its trailer, of a header marker inside it, or of the error that closes its slot. From then on its slot takes part in no match and no timeout. A packet that ends with a good trailer closes its slot normally once the last channel decision of the packet has retired (see `Channel timing`_), at most 8 cycles after the trailer, so a packet that follows at once never closes the previous slot as missing. A packet that ends in error closes its slot with that error at once, and the decisions of its channels still in flight are dropped. A timeout of a slot whose packet is in progress, and a resync, drop the decisions in flight in the same cycle, so no decision ever reaches a slot opened later.
+When word 1 has arrived, the event number and bunch count are compared with every open slot of the link at once. A slot is open from its broadcast until its packet ends or the link closes it. A packet ends in the cycle of its trailer, of a header marker inside it, or of a word 77 without the trailer marker. From then on its slot takes part in no match and no timeout. A packet that ends with a good trailer closes its slot normally once the last channel decision of the packet has retired (see `Channel timing`_), at most 8 cycles after the trailer, so a packet that follows at once never closes the previous slot as missing. A packet that ends in error closes its slot with that error at once, and the decisions of its channels still in flight are dropped. A timeout of a slot whose packet is in progress, and a resync, drop the decisions in flight in the same cycle, so no decision ever reaches a slot opened later.
 
 .. list-table::
    :header-rows: 1
@@ -671,7 +671,7 @@ When word 1 has arrived, the event number and bunch count are compared with ever
    * - matches no open slot
      - the packet is discarded, counted in ``HEADER_MISMATCH``
    * - length field not 75, trailer marker not at word 77, or a header marker inside the packet
-     - the slot is closed with error and its data dropped, counted in ``LENGTH``; a header marker starts the new packet
+     - the slot is closed with error and its data dropped, counted in ``LENGTH``. A header marker starts the new packet. A bad length field closes the slot when word 1 is checked, and the words up to the packet's end are discarded and not counted in ``STRAY_WORDS``
    * - CRC mismatch
      - the slot is closed with error and its data dropped, counted in ``CRC``
    * - a word that is not a header outside a packet
@@ -791,7 +791,7 @@ Status bits:
    * - 12
      - calibration event (`Calibration sequencer`_)
    * - 13
-     - the record's transverse-energy sums have their enable bit set (`Transverse-energy sums`_)
+     - the record's transverse-energy sums have their enable bit set (`Transverse-energy sums`_), 0 when the candidate part is bad
    * - 15, 14
      - zero
 
@@ -827,7 +827,7 @@ Flag block:
    * - Beat
      - Content
    * - 0
-     - words 0 and 1 the flags of towers 0 to 15 and 16 to 31 (2 bits per tower, tower ``t`` at bits ``[2(t%16)+1:2(t%16)]``), words 2 and 3 the classes packed the same way
+     - words 0 and 1 the flags of towers 0 to 15 and 16 to 31 (2 bits per tower, tower ``t`` at bits ``[2(t%16)+1:2(t%16)]``), words 2 and 3 the classes packed the same way (0 low, 1 medium, 2 high)
    * - 1
      - word 0 ``{4'b0, E[27:0]}``, word 1 ``{forced[15:0], others[15:0]}`` summed over the complete links, word 2 ``{24'b0, halo_missing[7:0]}``, word 3 the calibration word of a calibration event and zero otherwise
 
@@ -966,7 +966,7 @@ A packet of an event before the resync that has the event number and bunch count
 Registers
 ---------
 
-The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Every access takes one wait state, in which the address latched in the setup phase is decoded, so ``pready`` is first high in the second cycle of the access phase. Reads of the spy window take a second wait state. An access whose setup phase falls in reset is started in its first access cycle and takes one more wait state.
+The register map is given in :doc:`registers`, which is generated from the register description together with the C header and the SystemVerilog register package. All registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` selects the bytes written. Reads of unmapped or misaligned addresses and writes to unmapped, misaligned or read-only addresses complete with ``pslverr`` and change nothing. Every access takes one wait state, in which the address latched in the setup phase is decoded, so ``pready`` is first high in the second cycle of the access phase. Reads of the spy window take a second wait state. An access whose setup phase falls in reset is started in its first access cycle out of reset, so it takes one more wait state, or two when its setup phase is the cycle in which ``rst_n`` rises.
 
 Shadowed registers have a staging copy, which software reads and writes, and an active copy, which the logic uses. The active copy is loaded from the staging copy in the cycle after the strobe of a crossing carrying BC0 (auto-align delays that follow the apply are loaded as `Histogram alignment`_ gives), and software reads it at the register's address plus 0x8000. A write in the same cycle as the apply lands in staging and takes effect at the next BC0. A separate copy of the last applied value is kept beside each active word.
 
@@ -1057,7 +1057,7 @@ Errors
      - ``DERAND_SINGLE``
      -
    * - derandomizer double error
-     - data sent as read, tower marked
+     - data sent as read with at most two bits changed, tower marked
      - ``DERAND_DOUBLE``
      - tower word ``ded``
    * - local-DAQ buffer without room for a selected fragment
