@@ -93,6 +93,14 @@ RAM wrapper
 
 Every RAM sits behind ``gt_ram_sp``, a single-port wrapper with one access a cycle. An array of up to 4,096 bits is built from flops, and a larger one is tiled from the ASAP7 fakeram macros of the shape that its parameters name, with a row select registered at each read. A macro gives the word read at one clock edge only until the next edge: after a cycle with ``ce_in`` low its output is unknown, and after a write it shows the old content of the written word. Read data is therefore valid in the cycle after its read only, in both forms, and every unit takes it into a register of its own in that cycle if it needs it later. The flop form holds its read register in the netlist, but in simulation it gives x in every cycle that does not follow a read, and in proofs a free value, so a unit test at a size that falls to flops shows a consumer that relies on more, as the macro models do at full size.
 
+Common library
+--------------
+
+Besides ``gt_ram_sp``, the reset synchronizer, the SECDED encoder and decoder and the CRC steps that the units use, the common library holds two modules that no unit instantiates:
+
+* ``gt_fifo_sync`` is a synchronous FIFO of ``DEPTH`` entries. ``count`` holds the entries, ``full`` is ``count`` equal to ``DEPTH``, ``almost_full`` is ``count`` at or above ``ALMOST_FULL``, and ``pop_data`` shows the oldest entry while ``empty`` is low. A push while full or a pop while empty is forbidden, also together with the other in the same cycle.
+* ``gt_crc32_w32`` is one step of the zlib CRC-32 over a 32-bit word taken as four bytes, bits ``[7:0]`` first. ``crc_out`` is the next register value and ``crc_final`` its complement.
+
 Trigger path timing
 -------------------
 
