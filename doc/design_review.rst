@@ -370,7 +370,7 @@ The landed calibration sequencer was read again with its layouts and its closure
      - ``readout_back_to_back_flushed``, ``readout_back_to_back_empty``, ``readout_resync``, the proofs ``l1b_order``, ``l1b_classes``, ``evb_out_pop`` and ``evb_out_length``, ``make model``
    * - With a histogram window that ends at the last bunch of the orbit, auto-align staged its delays 14 cycles after the capture that ends the run, after the apply of the next BC0, so they acted an orbit late. With the window ending at the bunch before it, ``APPLIED`` was set on time while the delays still acted an orbit late.
      - medium
-     - The window index takes one stage, so the delays are staged eight cycles after the ending capture. Delays staged after the apply of the BC0 that follows the run are loaded into the active copies with the staging write, and ``APPLIED`` is set with ``DONE``.
+     - The window index takes one stage, so the delays are staged nine cycles after the ending capture at the ports. Delays staged after the apply of the BC0 that follows the run are loaded into the active copies with the staging write, and ``APPLIED`` is set with ``DONE``.
      - ``trigger_hist_apply_last_bunch``, ``trigger_hist_apply_bunch_before_last``, ``trigger_hist_apply_across_bc0``, ``trigger_hist_apply_ends_at_bc0``, ``bxa_hist``, the calibration mask runs ``calibration_cases_hist_mask_on`` and ``_off`` with a window that ends at the last bunch
    * - Mutant m31 was waived, because the runner of the mutant proofs ran equivalence configurations only, although ``make formal`` proved the mutant equal to the product.
      - low
@@ -476,7 +476,7 @@ The landed tree of the transverse-energy sums was read again. These cases held f
      - ``evb_out_pop``, ``evb_out_bound``, ``evb_out_length`` and ``evb_out_cover`` in ``make formal``
    * - With a histogram window ending at bunch 0 and ``CAPTURE_PHASE`` 1 the specification asked for ``BX_OFFSET`` of at least 1 but gave no outcome at 0, no test ran that setting, and the rule of which apply takes the delays named a cycle that neither the design nor the model used.
      - low
-     - The specification gives the outcome at ``BX_OFFSET`` 0 (the delays act from the next BC0, no crossing mixes old and new delays) and counts an apply in the cycle of the run's last capture, as the design does. The model stages the delays eight cycles after that capture.
+     - The specification gives the outcome at ``BX_OFFSET`` 0 (the delays act from the next BC0, no crossing mixes old and new delays) and counts an apply in the cycle of the run's last capture, as the design does. The model stages the delays nine cycles after that capture at the ports.
      - ``trigger_hist_apply_phase1_offset1``, ``trigger_hist_apply_phase1_offset0``
 
 Review of the local-DAQ landing
