@@ -148,8 +148,9 @@ class CalibrationModel:
         for index, crossing in enumerate(self.crossings):
             decide = crossing.start + DECIDE_PHASE
             following = self.crossings[index + 1].start if index + 1 < len(self.crossings) else None
-            # a crossing cut short by a resync before its phase 3 only decides a pending crossing
-            if following is None or following > decide:
+            # a crossing cut short by a resync before its phase 3 only decides a pending crossing, and a
+            # resync strobe in phase 3 itself leaves the crossing whole
+            if following is None or following >= decide:
                 items.append((decide, 1, "crossing", index))
             else:
                 items.append((following, 1, "cut", index))
@@ -352,6 +353,7 @@ class CalibrationModel:
             changes.append((cycle, amplitude, mask))
         changes.sort()
         cycles = [c for c, _, _ in changes]
+        starts = [c.start for c in self.crossings]
         expected = {f.cycle for f in self.firings if first <= f.cycle <= last}
         for cycle in sorted(set(pulses) - expected):
             failures.append(f"cycle {cycle}: tp_valid_o at phase {pulses[cycle][0]} in no firing crossing")
@@ -363,8 +365,12 @@ class CalibrationModel:
             position = bisect.bisect_right(cycles, cycle) - 1
             seen = changes[position][1:] if position >= 0 else (0, 0)
             seen_valid = cycle in pulses
-            if seen_valid and pulses[cycle][0] != PORT_PHASE:
-                failures.append(f"cycle {cycle}: tp_valid_o at phase {pulses[cycle][0]} of the strobe")
+            # the monitor counts from the latest strobe, which is a resync strobe where one cut the crossing
+            # in its phase 3
+            phase = cycle - starts[bisect.bisect_right(starts, cycle) - 1]
+            if seen_valid and pulses[cycle][0] != phase:
+                failures.append(f"cycle {cycle}: tp_valid_o at phase {pulses[cycle][0]} of the strobe, model "
+                                f"{phase}")
             if (seen_valid, seen[0], seen[1]) != (valid, amplitude, mask):
                 failures.append(f"crossing {crossing.xing} (bunch {crossing.bunch}, cycle {cycle}): port valid "
                                 f"{int(seen_valid)} amplitude {seen[0]:#x} mask {seen[1]:#010x}, model valid "

@@ -45,8 +45,32 @@ class GapTraffic(TowerPulses):
         return [min(a + b, STRIP_MAX) for a, b in zip(self.base(index, link), extra)]
 
 
+def shift_strobes(plan, cuts):
+    """Each (index, phase) of `cuts` sends the strobe of crossing index + 1 at that phase of crossing index,
+    so that it begins its crossing there, and moves every later strobe with it."""
+    regular = plan.strobes
+    shifts = []
+    moved = 0
+    for index, phase in sorted(cuts):
+        shifts.append((plan.cycle(index) + moved, phase - XING))
+        moved += phase - XING
+    plan.shifts = shifts
+
+    def strobes():
+        result = {}
+        for cycle, command in regular().items():
+            offset = 0
+            for after, shift in shifts:
+                if cycle + offset > after:
+                    offset += shift
+            result[cycle + offset] = command
+        return result
+
+    plan.strobes = strobes
+
+
 async def planned_run(dut, setup, case, pulses, *, salt, crossings, stall=0, tail=120, resets=None,
-                      trigger=None, add_strips=None):
+                      trigger=None, add_strips=None, flush=False):
     """A calibration run on the pulses given, with the central trigger's L1As, physics L1As and the
     front-end pulse as the calibration bench places them.
 
@@ -74,7 +98,8 @@ async def planned_run(dut, setup, case, pulses, *, salt, crossings, stall=0, tai
         (add_strips or front_end.add_strips)(run)
 
     run = await traffic_run(dut, setup, salt=salt, crossings=crossings, stall=stall, source=front_end,
-                            commands=commands, tail=tail, before_start=before_start, resets=resets)
+                            commands=commands, tail=tail, before_start=before_start, resets=resets,
+                            flush=flush)
     run.case = case
     run.front_end = front_end
     return run

@@ -1,7 +1,7 @@
 import cocotb
 
 from bench import CALIBRATION_BIT, PULSE_OFFSET, Case, CalSetup, Step, arm, calibration_events, score
-from cases import conclude, crossing_of, planned_run, pulse_list
+from cases import conclude, crossing_of, planned_run, pulse_list, shift_strobes
 from gt_model.fragments import NORMAL
 from gt_model.timing import L1A, RESYNC
 from harness import Setup
@@ -26,30 +26,6 @@ QUIET_AFTER = 4
 
 def setup():
     return Setup(orbit_length=ORBIT, latency=LATENCY, zs_mode=GLOBAL, rin_timeout=64)
-
-
-def shift_strobes(plan, cuts):
-    """Each (index, phase) of `cuts` sends the strobe of crossing index + 1 at that phase of crossing index,
-    so that it begins its crossing there, and moves every later strobe with it."""
-    regular = plan.strobes
-    shifts = []
-    moved = 0
-    for index, phase in sorted(cuts):
-        shifts.append((plan.cycle(index) + moved, phase - XING))
-        moved += phase - XING
-    plan.shifts = shifts
-
-    def strobes():
-        result = {}
-        for cycle, command in regular().items():
-            offset = 0
-            for after, shift in shifts:
-                if cycle + offset > after:
-                    offset += shift
-            result[cycle + offset] = command
-        return result
-
-    plan.strobes = strobes
 
 
 def expect(failures, condition, text):
