@@ -16,6 +16,17 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
+# Static timing and the router give the current design by its name, synthesis as an object
+# whose handle is not a plain name.
+proc sdc_top_name {} {
+  set design [current_design]
+  if {[string is wordchar -strict $design]} {
+    return $design
+  }
+  return [get_name $design]
+}
+set top_name [sdc_top_name]
+
 # In the block, the inputs of these unit tops that another unit drives are launched by
 # registers on the block's own clock tree, so their hold delay counts from that register's
 # clock and not from the ideal edge. The launching latency is stated per unit. It must not
@@ -24,7 +35,7 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # measured because the tree changes with the constraints. Port delays cannot differ by
 # corner, so one figure serves both and BC, the earlier, sets it. Chip ports and rst_n keep
 # the figures above.
-switch -- [current_design] {
+switch -- $top_name {
   gt_l1b {
     # earliest register clock, a macro's, 210 to 280 ps at WC and 129 to 182 ps at BC in five
     # layouts with the candidate column
@@ -76,7 +87,7 @@ if {[llength $unit_inputs] > 0} {
 # of the registered release, and both met 52 percent in the port check of the channel-timing
 # layouts. The descriptor, its valid and the close valid leave their units from registers and
 # keep the normal budget.
-if {[current_design] eq "gt_evb"} {
+if {$top_name eq "gt_evb"} {
   set_input_delay -max [expr {0.52 * $clock_period}] -clock clk [get_ports {
     rin_evb_meta rin_evb_rd_gnt
   }]
@@ -86,7 +97,7 @@ if {[current_design] eq "gt_evb"} {
 # at WC, and reached the taps of gt_ldq and of the spy buffer in gt_csr at up to 817.3 ps in
 # the layout of the local-DAQ RTL, past the 30 percent of the period that a chip port has. Both
 # taps take it straight into registers, so they get 35 percent (911.4 ps).
-switch -- [current_design] {
+switch -- $top_name {
   gt_ldq {
     set tap_inputs {axis_ldq_tdata axis_ldq_tlast axis_ldq_tvalid}
   }
@@ -105,7 +116,7 @@ if {[llength $tap_inputs] > 0} {
 # because the sending unit's own clock tree is shorter than the stated latency. A negative
 # minimum output delay makes the sender's hold repair delay them. The hold uncertainty is
 # already added to the check, so it is taken off the figure.
-switch -- [current_design] {
+switch -- $top_name {
   gt_tcd {
     set receiver_latency 150
     set held_outputs {tcd_timing tcd_throttle}
@@ -150,6 +161,6 @@ if {[llength $held_outputs] > 0} {
 # The chip's rst_n is asynchronous and enters only the reset synchronizer. The rst_n of a unit
 # top is the synchronized reset, which a register on the block's clock launches, so it keeps
 # the port delays above and its recovery and removal are timed.
-if {[current_design] eq "gt_top"} {
+if {$top_name eq "gt_top"} {
   set_false_path -from [get_ports rst_n]
 }
