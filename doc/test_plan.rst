@@ -180,6 +180,10 @@ Trigger links and alignment
    * - the same with ``BX_OFFSET`` 0, where the BC0-tagged aligned crossing is that last capture
      - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
      - ``trigger_hist_apply_phase1_offset0``
+   * - ``CMD.HIST_START`` during a pass across BC0, before that BC0 and 2, 14 and 27 cycles after its
+       strobe, with and without auto-align
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_restart_*``
 
 The ``trigger_hist_apply_*`` tests run a two-orbit histogram run with auto-align on a 128-crossing
 orbit, with links whose gaps end up to four positions apart, and read ``HIST_STATUS`` and then the
@@ -197,6 +201,21 @@ must first read set in the crossing after that BC0, the active ``LINK_DELAY`` wo
 of that orbit must hold the new delays, and the model must give the BC0-tagged aligned crossing of
 that BC0 as the first with them. With ``BX_OFFSET`` 0 the same hold for the next BC0, and the words
 read in the middle of the orbit before it must hold the old delays.
+
+The ``trigger_hist_restart_*`` tests use a 64-crossing orbit, ``CAPTURE_PHASE`` 3 and one-orbit runs
+with ``WINDOW_START`` 56, so every pass crosses a BC0. Every link ends its gap at a bunch drawn afresh
+for every orbit, and in every orbit another link has no gap and another ends it too early for an
+auto-align delay, so no two runs give the same phases, ``HIST_NO_GAP``, ``HIST_OUT_OF_RANGE`` or
+delays. A first run ends, the interrupt is cleared and a second run starts, and a third command lands
+during the second run's pass, 27 cycles before the BC0 that the pass crosses or 2, 14 or 27 cycles
+after its strobe. ``HIST_STATUS`` is read in every crossing and one other histogram, interrupt, status
+or ``LINK_DELAY`` register after it. ``BUSY`` and ``DONE`` must never read set together, ``BUSY`` must
+stay set and ``DONE`` and ``APPLIED`` clear from the second command until the model's restarted run
+ends, and until then the phases, ``HIST_NO_GAP``, ``HIST_OUT_OF_RANGE``, the staging and active
+``LINK_DELAY`` words and ``IRQ_STATUS.HIST_DONE`` must hold what the first run left. Every phase word
+must be read after the abandoned run would have ended. After the restarted run the results must be the
+model's, and every lane word is compared with the model. The test also runs the model without the third
+command and requires the abandoned run's results and delays to differ from the first run's.
 
 Cluster finder
 --------------

@@ -67,6 +67,17 @@ class Alignment:
 
 
 @dataclass(frozen=True)
+class RunResult:
+    """What a histogram run that ended leaves readable, and the delays it stages with auto-align."""
+
+    cycle: int
+    phases: tuple
+    no_gap: tuple
+    out_of_range: tuple
+    delays: dict = None
+
+
+@dataclass(frozen=True)
 class HistMask:
     enable: bool = False
     start: int = 0
@@ -98,19 +109,25 @@ class Histogram:
         self.out_of_range = [False] * NUM_LINKS
         self.result_delays = None
         self.finished_at = None
+        self.results = []
         self.log = []
 
     def start_command(self, cycle):
+        # a run in progress is abandoned, and the last run that ended keeps its results
+        if self.active:
+            self.log.append((cycle, "run_abandoned"))
+        self.active = False
+        self.detect = None
         self.pending = True
         self.busy = True
+        self.done = False
+        self.applied = False
         self.log.append((cycle, "start_command"))
 
     def bc0(self, cycle, crossing, direct):
         if self.pending:
             self.pending = False
             self.active = True
-            self.done = False
-            self.applied = False
             self.first_orbit = crossing.orbit
             self.orbits = max(direct.hist_orbits, 1)
             self.settings = direct
@@ -170,12 +187,15 @@ class Histogram:
         self.no_gap = [p is None for p in phases]
         self.phases = [p if p is not None else 0 for p in phases]
         self.log.append((cycle, "done"))
-        if not self.settings.hist_auto_align:
-            self.result_delays = None
-            return None
+        delays = self._delays(phases) if self.settings.hist_auto_align else None
+        self.result_delays = delays
+        self.results.append(RunResult(cycle, tuple(self.phases), tuple(self.no_gap), tuple(self.out_of_range),
+                                      delays))
+        return delays
+
+    def _delays(self, phases):
         found = [p for p in phases if p is not None]
         if not found:
-            self.result_delays = {}
             return {}
         latest = max(found)
         delays = {}
@@ -186,5 +206,4 @@ class Histogram:
                 self.out_of_range[link] = True
             else:
                 delays[link] = latest - phase
-        self.result_delays = delays
         return delays

@@ -162,9 +162,9 @@ class TriggerModel:
         if name == "HIST_STATUS":
             return REGS["HIST_STATUS"].encode(BUSY=int(hist.busy), DONE=int(hist.done), APPLIED=int(hist.applied))
         if name == "HIST_NO_GAP":
-            return sum(int(flag) << i for i, flag in enumerate(hist.no_gap)) if hist.done else 0
+            return sum(int(flag) << i for i, flag in enumerate(hist.no_gap))
         if name == "HIST_OUT_OF_RANGE":
-            return sum(int(flag) << i for i, flag in enumerate(hist.out_of_range)) if hist.done else 0
+            return sum(int(flag) << i for i, flag in enumerate(hist.out_of_range))
         if name == "HIST_PHASE":
             return sum((hist.phases[4 * index + j] & 0xFF) << (8 * j) for j in range(4))
         if reg.access == "rw" and address in self.regs.staging:

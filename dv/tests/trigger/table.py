@@ -52,6 +52,14 @@ TESTS += [
          env=dict(PYTHONPATH=PYTHONPATH, COCOTB_TEST_FILTER="apply_with_done", HIST_BX_OFFSET=str(offset)))
     for case, offset in dict(offset1=1, offset0=0).items()
 ]
+# CMD.HIST_START 27 cycles before the BC0 strobe inside a pass and 2, 14 and 27 cycles after it
+HIST_RESTART = dict(before=-27, after2=2, after14=14, after27=27)
+TESTS += [
+    dict(name=f"trigger_hist_restart_{case}_align{align}", toplevel="gt_trigger_tb", filelists=TOP,
+         module="test_hist_restart",
+         env=dict(PYTHONPATH=PYTHONPATH, HIST_RESTART_OFFSET=str(offset), HIST_AUTO_ALIGN=str(align)))
+    for case, offset in HIST_RESTART.items() for align in (0, 1)
+]
 TESTS += [
     dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",
          env=dict(PYTHONPATH=PYTHONPATH), seeds=[1, 2]),

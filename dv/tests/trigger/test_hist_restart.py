@@ -1,0 +1,293 @@
+import copy
+import os
+import random
+from collections import defaultdict
+
+import cocotb
+
+from gt_model.config import DirectConfig, TriggerConfig, direct_writes
+from gt_model.regs import ACTIVE_OFFSET, REGS
+from gt_model.stimulus import LinkSetup, delays_for
+from gt_model.trigger import TriggerModel
+from scenarios import run_seed, seeded
+from traffic import configure, finish, start_traffic
+from trigger_env import TriggerEnv
+
+ORBIT = 64
+XING = 8
+NUM_LINKS = 32
+CAPTURE_PHASE = 3
+FRONT_END = 2
+MAX_LAG = 3
+# the pass of a run that starts at the BC0 of orbit k covers bunches 56 to 63 of orbit k and 0 to 55 of
+# orbit k + 1, so its gaps come from orbit k + 1
+WINDOW_START = 56
+GAP = 12
+GAP_ENDS = range(20, 31)
+LATEST_END = 30
+# the early link's phase is at least 17 below the reference link's, so its delay is out of range
+EARLY_END = 13
+
+# crossings of the commands, counted from the first crossing of the traffic (bunch 0 of orbit 0)
+FIRST_COMMAND = 20
+IRQ_CLEAR = 200
+SECOND_COMMAND = 210
+# the pass of the second run crosses the BC0 of this crossing, near which the restart command lands
+RESTART_BC0 = 5 * ORBIT
+CROSSINGS = 8 * ORBIT + 40
+LAST_READ = CROSSINGS - 6
+
+POLL_SETUP_PHASE = 3
+EXTRA_SETUP_PHASE = 7
+# an access set up in cycle s completes in s + 2, and the next one may be set up in s + 4
+ACCESS_CYCLES = 4
+# the new results must read from this many cycles after the capture that ends the run
+SETTLE = 24
+
+BUSY, DONE, APPLIED = 1, 2, 4
+HIST_DONE_IRQ = REGS["IRQ_STATUS"].encode(HIST_DONE=1)
+STATUS_HIST_BUSY = REGS["STATUS"].encode(HIST_BUSY=1)
+EXTRA_READS = ([("HIST_PHASE", i, False) for i in range(8)]
+               + [("HIST_NO_GAP", 0, False), ("HIST_OUT_OF_RANGE", 0, False), ("IRQ_STATUS", 0, False),
+                  ("STATUS", 0, False)]
+               + [("LINK_DELAY", i, False) for i in range(4)]
+               + [("LINK_DELAY", i, True) for i in range(4)])
+
+
+class OrbitGaps:
+    """Every frame occupied, except a gap of GAP crossings that ends at a source bunch drawn for every
+    link and orbit. In every orbit one link has no gap and the next one ends it early, and both move on
+    by three links from one orbit to the next."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.plans = {}
+
+    def plan(self, orbit):
+        if orbit not in self.plans:
+            rng = random.Random(self.seed * 1_000_003 + 7 * orbit + 1)
+            ends = [rng.choice(GAP_ENDS) for _ in range(NUM_LINKS)]
+            ends[0] = LATEST_END
+            silent = 1 + (3 * orbit + self.seed) % (NUM_LINKS - 1)
+            early = 1 + silent % (NUM_LINKS - 1)
+            ends[early] = EARLY_END
+            ends[silent] = None
+            self.plans[orbit] = ends
+        return self.plans[orbit]
+
+    def strips(self, crossing, link):
+        rng = random.Random((self.seed * 1_000_003 + crossing) * 64 + link)
+        strips = [rng.randint(0, 12) for _ in range(5)]
+        orbit, bunch = divmod(crossing, ORBIT)
+        end = self.plan(orbit)[link]
+        if end is not None and end - bunch in range(1, GAP + 1):
+            return strips
+        strips[rng.randrange(5)] = rng.randint(40, 3000)
+        return strips
+
+
+def bits(flags):
+    return sum(int(flag) << link for link, flag in enumerate(flags))
+
+
+def delay_words(delays):
+    return [sum((delays[8 * w + j] & 0xF) << (4 * j) for j in range(8)) for w in range(4)]
+
+
+def delays_after(result, before):
+    """Delays per link once a run has staged its own: the new delay of a link that has one, and the
+    active delay of every other link."""
+    if result.delays is None:
+        return list(before)
+    return [result.delays.get(link, before[link]) for link in range(NUM_LINKS)]
+
+
+def phase_bytes(word, index):
+    return {4 * index + j: (word >> (8 * j)) & 0xFF for j in range(4)}
+
+
+def plan_accesses(first, restart_offset):
+    """(setup cycle, write, address, data, label) of every access from the first crossing on: the
+    commands, the interrupt clear, and in every crossing a poll of HIST_STATUS and one read of
+    EXTRA_READS in turn, less those that would overlap a write."""
+    def cycle(crossing, phase):
+        return first + XING * crossing + phase
+
+    command = REGS["CMD"].encode(HIST_START=1)
+    writes = [
+        (cycle(FIRST_COMMAND, POLL_SETUP_PHASE), True, REGS.address("CMD"), command, "first"),
+        (cycle(IRQ_CLEAR, EXTRA_SETUP_PHASE), True, REGS.address("IRQ_STATUS"), HIST_DONE_IRQ, "irq clear"),
+        (cycle(SECOND_COMMAND, POLL_SETUP_PHASE), True, REGS.address("CMD"), command, "second"),
+        (cycle(RESTART_BC0, restart_offset - 2), True, REGS.address("CMD"), command, "restart"),
+    ]
+    reads = []
+    for crossing in range(1, LAST_READ):
+        reads.append((cycle(crossing, POLL_SETUP_PHASE), False, REGS.address("HIST_STATUS"), 0, "poll"))
+        name, index, active = EXTRA_READS[crossing % len(EXTRA_READS)]
+        address = REGS.address(name, index) | (ACTIVE_OFFSET if active else 0)
+        reads.append((cycle(crossing, EXTRA_SETUP_PHASE), False, address, 0, "extra"))
+    reads = [r for r in reads if all(abs(r[0] - w[0]) >= ACCESS_CYCLES for w in writes)]
+    return sorted(writes + reads)
+
+
+def restart_setup():
+    return int(os.environ["HIST_RESTART_OFFSET"]), bool(int(os.environ["HIST_AUTO_ALIGN"]))
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def restart_during_pass(dut):
+    """CMD.HIST_START while a one-orbit run scans its pass across BC0, completing HIST_RESTART_OFFSET
+    cycles after the strobe of that BC0 (before it when negative): the run is abandoned and restarts at
+    the next BC0. DONE and
+    APPLIED clear on the command, BUSY stays set and DONE clear until the restarted run ends, the
+    results and delays of the run before stay readable until then, and the abandoned run stages nothing.
+    HIST_STATUS is polled in every crossing and one other register read after each poll."""
+    offset, auto_align = restart_setup()
+    seed = run_seed()
+    rng = seeded(seed, 311 + offset + 100 * auto_align)
+    env = TriggerEnv(dut)
+    await env.reset()
+
+    lags = [rng.randint(0, MAX_LAG) for _ in range(NUM_LINKS)]
+    lags[0] = MAX_LAG
+    links = [LinkSetup(lag, rng.randint(0, 7)) for lag in lags]
+    config = TriggerConfig(orbit_len=ORBIT, capture_phase=CAPTURE_PHASE, bx_offset=MAX_LAG + FRONT_END,
+                           delays=delays_for(links), taps=(0, 1, 1, 0, 0, 0), srp_low=(500,) * NUM_LINKS,
+                           srp_high=(5000,) * NUM_LINKS)
+    await configure(env, config, DirectConfig())
+    await env.write_all(direct_writes(DirectConfig(hist_auto_align=auto_align, hist_orbits=1,
+                                                   hist_window_start=WINDOW_START, hist_gap_len=8,
+                                                   hist_near_empty=0, hist_occ_level=16)))
+    source = OrbitGaps(seed * 17 + offset + 50 * auto_align)
+    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=CROSSINGS, links=links, source=source,
+                                  front_end_offset=FRONT_END)
+    first = traffic.first
+
+    records = []
+    for setup, write, address, data, label in plan_accesses(first, offset):
+        record = await env.access(write, address, data, setup_cycle=setup)
+        assert record.setup == setup, f"{label} access set up in cycle {record.setup}, planned {setup}"
+        assert not (write and record.error), f"{label} write answered with pslverr"
+        if address in [REGS.address("HIST_PHASE", i) for i in range(8)]:
+            # the phase of a link without a gap is not specified, so phases are compared per link below
+            record.check = False
+        records.append((label, record))
+    model = await finish(env, traffic, dut._log)
+
+    commands = {label: record for label, record in records if record.write}
+    polls = [record for label, record in records if label == "poll"]
+    extra = [record for label, record in records if label == "extra"]
+    hist = model.histogram
+    restart = commands["restart"].cycle
+    bc0 = first + XING * RESTART_BC0
+
+    def crossing_of(cycle):
+        return (cycle - first) // XING
+
+    # the model: the first run ends at bunch 55 of orbit 2, the second is abandoned by the restart,
+    # and the restarted run starts at the next BC0 and ends at bunch 55 of the orbit after it
+    restart_orbit = RESTART_BC0 // ORBIT + (1 if restart > bc0 else 0)
+    assert len(hist.results) == 2, f"model runs that ended: {[crossing_of(r.cycle) for r in hist.results]}"
+    before, after = hist.results
+    assert crossing_of(before.cycle) == 2 * ORBIT + WINDOW_START - 1, f"model first run ends {before.cycle}"
+    assert crossing_of(after.cycle) == (restart_orbit + 1) * ORBIT + WINDOW_START - 1, \
+        f"model restarted run ends in crossing {crossing_of(after.cycle)}"
+    assert (restart, "run_abandoned") in [entry[:2] for entry in hist.log], "model abandons no run"
+
+    # the abandoned run, as it would have ended without the restart command, must differ from the run
+    # before, so that results or delays taken from it would show
+    unrestarted = copy.copy(traffic.stimulus)
+    unrestarted.apb = [a for a in traffic.stimulus.apb if a is not commands["restart"]]
+    abandoned = TriggerModel().run(unrestarted).histogram.results[1]
+    assert crossing_of(abandoned.cycle) == RESTART_BC0 + WINDOW_START - 1, \
+        f"the unrestarted run ends in crossing {crossing_of(abandoned.cycle)}"
+    gap_links = [link for link in range(NUM_LINKS) if not before.no_gap[link]]
+    kept = delays_after(before, config.delays)
+    for name, other in (("abandoned", abandoned), ("restarted", after)):
+        assert [other.phases[link] for link in gap_links] != [before.phases[link] for link in gap_links], name
+        assert other.no_gap != before.no_gap, f"{name} run has the same links without a gap"
+        if auto_align:
+            assert other.out_of_range != before.out_of_range, f"{name} run has the same links out of range"
+            assert delays_after(other, kept) != kept, f"{name} run stages the same delays"
+    dut._log.info("restart command in cycle %d, %d cycles after the BC0 strobe of crossing %d; first run "
+                  "ends in crossing %d, abandoned run would end in crossing %d, restarted run ends in "
+                  "crossing %d", restart, restart - bc0, RESTART_BC0, crossing_of(before.cycle),
+                  crossing_of(abandoned.cycle), crossing_of(after.cycle))
+
+    failures = defaultdict(list)
+    run_ends = dict(first=before.cycle, second=after.cycle, restart=after.cycle)
+
+    # BUSY from each command until its run ends, never together with DONE
+    for record in polls:
+        status = record.read_data
+        where = f"HIST_STATUS {status:#x} in cycle {record.cycle} (crossing {crossing_of(record.cycle)})"
+        if status & BUSY and status & DONE:
+            failures["busy and done"].append(where)
+        pending = [label for label, end in run_ends.items() if commands[label].cycle < record.cycle < end]
+        if pending and status & (BUSY | DONE) != BUSY:
+            failures["status"].append(f"{where}: after the {pending[-1]} command and before the run it starts "
+                                      f"ends, BUSY must be set and DONE clear")
+        if commands["second"].cycle < record.cycle < after.cycle and status & APPLIED:
+            failures["status"].append(f"{where}: APPLIED set before the restarted run ends")
+        if record.cycle >= after.cycle + SETTLE and status & (BUSY | DONE) != DONE:
+            failures["status"].append(f"{where}: the restarted run has ended, DONE must be set and BUSY clear")
+
+    # the results of the first run until the restarted run ends, then those of the restarted run
+    phase_words = [REGS.address("HIST_PHASE", i) for i in range(8)]
+    phases_read_late = set()
+    for record in extra:
+        cycle = record.cycle
+        address = record.address
+        value = record.read_data
+        if before.cycle + SETTLE <= cycle < after.cycle:
+            result, when = before, "before the restarted run ends"
+        elif cycle >= after.cycle + SETTLE:
+            result, when = after, "after the restarted run"
+        else:
+            continue
+        where = f"cycle {cycle} (crossing {crossing_of(cycle)}), {when}"
+        if address in phase_words:
+            index = phase_words.index(address)
+            wrong = {link: phase for link, phase in phase_bytes(value, index).items()
+                     if not result.no_gap[link] and phase != result.phases[link]}
+            if wrong:
+                failures["phases"].append(f"HIST_PHASE{index} {value:#010x} in {where}: links {sorted(wrong)} read "
+                                f"{[wrong[l] for l in sorted(wrong)]}, model {[result.phases[l] for l in sorted(wrong)]}")
+            if result is before and cycle > abandoned.cycle:
+                phases_read_late.add(index)
+        elif address == REGS.address("HIST_NO_GAP") and value != bits(result.no_gap):
+            failures["results"].append(f"HIST_NO_GAP {value:#010x} in {where}, model {bits(result.no_gap):#010x}")
+        elif address == REGS.address("HIST_OUT_OF_RANGE") and value != bits(result.out_of_range):
+            failures["results"].append(f"HIST_OUT_OF_RANGE {value:#010x} in {where}, model {bits(result.out_of_range):#010x}")
+        elif address == REGS.address("IRQ_STATUS") and cycle > commands["irq clear"].cycle:
+            if bool(value & HIST_DONE_IRQ) != (result is after):
+                failures["interrupt"].append(f"IRQ_STATUS.HIST_DONE {int(bool(value & HIST_DONE_IRQ))} in {where}")
+        elif address == REGS.address("STATUS") and commands["second"].cycle < cycle < after.cycle:
+            if not value & STATUS_HIST_BUSY:
+                failures["status"].append(f"STATUS.HIST_BUSY clear in {where}")
+    if phases_read_late != set(range(8)):
+        failures["phases"].append(f"HIST_PHASE words {sorted(set(range(8)) - phases_read_late)} not read between the "
+                        f"end of the abandoned run and the end of the restarted run")
+
+    # the abandoned run stages nothing: staging and active delays hold the first run's until the
+    # restarted run writes its own
+    kept_words = delay_words(kept)
+    delay_reads = {REGS.address("LINK_DELAY", w) | active: (w, name) for w in range(4)
+                   for active, name in ((0, "staging"), (ACTIVE_OFFSET, "active"))}
+    for record in extra:
+        if record.address not in delay_reads or not commands["second"].cycle < record.cycle <= after.cycle:
+            continue
+        word, name = delay_reads[record.address]
+        if record.read_data != kept_words[word]:
+            failures["delays"].append(f"{name} LINK_DELAY{word} {record.read_data:#010x} in cycle {record.cycle} "
+                            f"(crossing {crossing_of(record.cycle)}), the first run's {kept_words[word]:#010x}")
+
+    failures["model comparison"] += traffic.failures
+    failures["model comparison"] += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value"
+                                     for a in traffic.reads_unscored]
+    failed = {kind: texts for kind, texts in failures.items() if texts}
+    for kind, texts in failed.items():
+        dut._log.error("%s: %d failures", kind, len(texts))
+        for text in texts[:4]:
+            dut._log.error("  %s", text)
+    assert not failed, "failures: " + ", ".join(f"{kind} {len(texts)}" for kind, texts in failed.items())
