@@ -36,12 +36,11 @@ ifeq ($(PNR_TOP),gt_rin)
   export CORE_ASPECT_RATIO = 1.6
 endif
 
-# A smaller die shortens the clock tree, whose latency the input ports' hold has to cover.
-# At 65 percent and a density of 0.70, global routing of the RTL with the transverse-energy
-# words and the header sent in the cycle of its descriptor stopped on congestion, so the die is
-# a little larger.
+# A smaller die shortens the clock tree, whose latency the input ports' hold has to cover, but
+# global routing stopped on congestion at 60 percent once synthesis took the unit's own port
+# delays, so the die is a little larger.
 ifeq ($(PNR_TOP),gt_evb)
-  export CORE_UTILIZATION = 60
+  export CORE_UTILIZATION = 55
   export PLACE_DENSITY = 0.65
 endif
 
@@ -79,7 +78,7 @@ endif
 
 # hooks
 PNR_SCRIPTS := $(dir $(lastword $(MAKEFILE_LIST)))
-export POST_CTS_TCL = $(PNR_SCRIPTS)hold_buffers.tcl
+export POST_CTS_TCL = $(PNR_SCRIPTS)post_cts.tcl
 export PRE_FLOORPLAN_TCL = $(PNR_SCRIPTS)data_pins.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SCRIPTS)data_pins.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)signoff.tcl
