@@ -146,6 +146,7 @@ synth:
 	$(call synth_cmd,gt_top,$(SYN_DIR),syn/gt_top.sdc,$(SYN_MARGIN)) > $(abspath $(SYN_DIR))/synth.log 2>&1
 	for corner in slow fast; do \
 	  STA_NETLIST=$(SYN_DIR)/gt_top.v STA_TOP=gt_top STA_SDC=syn/gt_top.sdc STA_CORNER=$$corner \
+	  STA_RESET_REGISTER='u_rst_sync.release_q*' STA_RESET_FIRST='u_rst_sync.sync_q*' \
 	    $(STA) syn/sta_corner.tcl > $(SYN_DIR)/sta_$$corner.log 2>&1 & done; wait
 	python3 syn/report.py $(SYN_DIR)
 

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Summary of a synthesis run: cells, area, macros, setup and hold slack, worst endpoints.
+"""Summary of a synthesis run: cells, area, macros, setup, hold, recovery and removal slack,
+worst endpoints.
 
-Fails on a missing log or section, on a line it cannot read, on negative setup slack, and on
+Fails on a missing log or section, on a line it cannot read, on negative setup or recovery
+slack, on a reset with no timed recovery or removal path, and on
 a memory over the flop limit that did not become a macro through the RAM wrapper.
 """
 
@@ -106,6 +108,16 @@ def sta_slack(path, corner, kind):
     return slack, total
 
 
+def worst_path(path, corner, check):
+    """Worst slack of the printed paths of one check; no timed path fails."""
+    lines = section(sections(path), f"{corner} {check}", path)
+    slacks = [float(line.split()[0]) for line in lines
+              if line.strip().endswith(("slack (MET)", "slack (VIOLATED)"))]
+    if not slacks:
+        sys.exit(f"report: no timed path for {corner} {check} in {path}")
+    return min(slacks)
+
+
 def main():
     out = Path(sys.argv[1])
     log = out / "synth.log"
@@ -120,6 +132,8 @@ def main():
     instances, stray = macro_instances(out / "gt_top.v")
     setup_slack, setup_total = sta_slack(out / "sta_slow.log", "slow", "setup")
     hold_slack, hold_total = sta_slack(out / "sta_fast.log", "fast", "hold")
+    reset = {(corner, check): worst_path(out / f"sta_{corner}.log", corner, check)
+             for corner in ("slow", "fast") for check in ("recovery", "removal")}
 
     failures = []
     print(f"cells            {cells}")
@@ -145,11 +159,18 @@ def main():
           f"tns {tns:.1f} ps")
     print(f"setup, slow corner, static timing:      worst {setup_slack:.1f} ps, tns {setup_total:.1f} ps")
     print(f"hold, fast corner, static timing:       worst {hold_slack:.1f} ps, tns {hold_total:.1f} ps")
+    for (corner, check), slack in reset.items():
+        print(f"{check}, {corner} corner, ideal reset net: worst {slack:.1f} ps")
     print("20 worst setup endpoints (synthesis estimate)")
     for slack, endpoint, start in worst:
         print(f"  {slack:8.1f}  {endpoint}  from {start}")
     if wns < 0 or setup_slack < 0:
         failures.append("negative setup slack at the slow corner")
+    if min(reset[corner, "recovery"] for corner in ("slow", "fast")) < 0:
+        failures.append("negative recovery slack")
+    if min(reset[corner, "removal"] for corner in ("slow", "fast")) < 0:
+        print("note: removal before the reset tree is repaired by the layout, where make pnr fails "
+              "on any negative removal slack")
     if hold_slack < 0:
         print("note: hold before the clock tree, with ideal clocks and no hold buffers, is repaired "
               "by the layout, where make pnr fails on any negative hold slack")
