@@ -596,7 +596,7 @@ Start and stop
 
 ``CMD.CAL_START`` arms the sequencer. It clears ``CAL_STATUS.DONE``, the step, the pulse and the pass count, and ends a sequence in progress as a stop does. An armed sequencer waits for the first ECR or resync whose strobe at the ports comes in the cycle before the write completes or later, which is the command at which the central system starts its own schedule. An ECR that is deferred after a lost L1A still counts. The sequence then starts in the first later crossing whose bunch count is 0, called the start crossing. ``CMD.CAL_STOP`` ends firing at once and disarms. A crossing already pending is still decided and still marks its L1A. A write with both bits set acts as a stop. A start or stop takes effect at the next phase 3 after its write. A stop leaves the step, the pulse number and the pass count as they are. A start or stop in the crossing that would end a single sequence ends it without setting ``DONE``.
 
-Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing. A resync strobe at phase 1 or 2 at the ports cuts the crossing short for the sequencer. That crossing still decides a pending calibration crossing that it is, but it fires nothing and is not counted as the first crossing of an orbit, so a resync that cuts a crossing of bunch count 0 delays the schedule by an orbit. A resync strobe at phase 3 or later at the ports does not cut the crossing short for the sequencer.
+Once started, the sequencer is running until it ends or is stopped. ECRs and resyncs change neither the schedule nor a pending crossing. A resync strobe at phase 1 or 2 at the ports cuts the crossing short for the sequencer. That crossing still decides a pending calibration crossing that it is, but it fires nothing and is not counted as the first crossing of an orbit or as the start crossing, so a resync that cuts a crossing of bunch count 0 delays the schedule by an orbit. A resync strobe at phase 3 or later at the ports does not cut the crossing short for the sequencer.
 
 Firing
 ~~~~~~
