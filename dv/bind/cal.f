@@ -1,1 +1,2 @@
 cal/gt_cal_chk.sv
+cal/gt_cal_cov.sv

@@ -3,16 +3,18 @@ module gt_cal_chk
 // verilator lint_off UNUSEDSIGNAL
 // a checker reads only the fields that it checks
 (
-    input logic             clk,
-    input logic             rst_n,
-    input gt_timing_t       tcd_timing,
-    input gt_cal_cfg_t      csr_cal_cfg,
-    input logic             csr_cal_start,
-    input logic             csr_cal_stop,
-    input gt_cal_crossing_t cal_l1b_crossing,
-    input gt_cal_status_t   cal_csr_status,
-    input gt_cal_events_t   cal_csr_events,
-    input logic             tp_valid_o
+    input logic                        clk,
+    input logic                        rst_n,
+    input gt_timing_t                  tcd_timing,
+    input logic                        fc_cal_strobe,
+    input logic             [FC_W-1:0] fc_cal_cmd,
+    input gt_cal_cfg_t                 csr_cal_cfg,
+    input logic                        csr_cal_start,
+    input logic                        csr_cal_stop,
+    input gt_cal_crossing_t            cal_l1b_crossing,
+    input gt_cal_status_t              cal_csr_status,
+    input gt_cal_events_t              cal_csr_events,
+    input logic                        tp_valid_o
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -26,8 +28,15 @@ module gt_cal_chk
   bit started_q;
   always_ff @(posedge clk) started_q <= 1'b1;
 
+  // A resync strobe at phase 2 at the ports is in the port register in the
+  // decision cycle and cuts the crossing short, so nothing is decided there but
+  // a pending calibration crossing.
+  logic decision_cycle;
+  logic strobe_resync;
   logic decide;
-  assign decide = tcd_timing.phase == DecidePhase;
+  assign decision_cycle = tcd_timing.phase == DecidePhase;
+  assign strobe_resync = fc_cal_strobe && fc_cal_cmd[FC_RESYNC];
+  assign decide = decision_cycle && !strobe_resync;
 
   // the mark as gt_l1b picks it
   logic mark;
@@ -209,7 +218,7 @@ module gt_cal_chk
 
   // calibration mark
   open_after_start_a :
-  assert property (cal_l1b_crossing.open |-> xing_start_q && (tcd_timing.xing_start || decide))
+  assert property (cal_l1b_crossing.open |-> xing_start_q && (tcd_timing.xing_start || decision_cycle))
   else $error("calibration crossing open outside the cycle after its start");
 
   mark_record_a :
@@ -221,7 +230,7 @@ module gt_cal_chk
   else $error("calibration mark away from the firing crossing plus DELAY");
 
   mark_window_a :
-  assert property (mark |-> tcd_timing.xing_start || decide)
+  assert property (mark |-> tcd_timing.xing_start || decision_cycle)
   else $error("calibration mark after the phase-3 decision");
 
   mark_once_a :
@@ -241,9 +250,22 @@ module gt_cal_chk
   assert property (tp_valid_o |-> firing_orbit && (orbit_decided || !fired_in_orbit_q))
   else $error("test pulse outside a firing orbit or twice in one");
 
+  tp_cut_a :
+  assert property (tp_valid_o |-> !$past(strobe_resync))
+  else $error("test pulse after a decision cycle cut short by a resync strobe");
+
   tp_running_a :
   assert property (tp_valid_o |-> cal_csr_status.running && seq_q == SEQ_LIVE && !stopped_q)
   else $error("test pulse while stopped or before the start crossing");
+
+  // a start or stop acts only at a decision that no resync strobe cut short
+  armed_decided_a :
+  assert property (started_q && $changed(cal_csr_status.armed) |-> $past(decide))
+  else $error("armed state changed away from a decision");
+
+  running_start_a :
+  assert property ($rose(cal_csr_status.running) |-> $past(decide))
+  else $error("sequence started away from a decision");
 
   // counter pulses, at most one of each per crossing
   fired_once_a :
@@ -276,6 +298,8 @@ bind gt_cal gt_cal_chk u_gt_cal_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .tcd_timing      (tcd_timing),
+    .fc_cal_strobe   (fc_cal_strobe),
+    .fc_cal_cmd      (fc_cal_cmd),
     .csr_cal_cfg     (csr_cal_cfg),
     .csr_cal_start   (csr_cal_start),
     .csr_cal_stop    (csr_cal_stop),

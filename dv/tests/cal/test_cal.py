@@ -18,6 +18,8 @@ STATUS = [("armed", 1), ("running", 1), ("done", 1), ("pending", 1), ("step", 3)
 EVENTS = [("fired", 1), ("read_out", 1), ("refused", 1), ("missed", 1), ("skipped", 1),
           ("done", 1)]
 NO_EVENTS = {name: 0 for name, _ in EVENTS}
+# fast-command bits
+FC_L1A, FC_BC0, FC_RESYNC, FC_ECR = 1, 2, 4, 8
 
 
 def unpack(layout, value):
@@ -61,12 +63,16 @@ class Sequencer:
                     pending=int(self.pending is not None), step=self.step, pulse=self.pulse,
                     passes=self.passes)
 
-    def decide(self, bunch, xing, l1a, sync_prior):
-        """Phase 3 at the ports: returns the test pulse (or None) and the counter pulses."""
+    def decide(self, bunch, xing, l1a, sync_prior, cut=False):
+        """Phase 3 at the ports: returns the test pulse (or None) and the counter pulses. A crossing
+        that a resync strobe cut short before its phase 3 only decides its pending calibration
+        crossing, and a start or stop waits for the next decision."""
         cfg = self.cfg
         events = dict(NO_EVENTS)
         pulse_out = None
-        command, self.command = self.command, None
+        command = None
+        if not cut:
+            command, self.command = self.command, None
         was_armed = self.armed
         if command is not None:
             self.running = self.finishing = self.firing_orbit = False
@@ -83,6 +89,8 @@ class Sequencer:
                 self.running = self.finishing = False
                 self.done = True
                 events["done"] = 1
+        if cut:
+            return None, events
 
         # then a due firing
         starting = command is None and was_armed and sync_prior and bunch == 0
@@ -134,16 +142,24 @@ class Bench:
         self.model = Sequencer(cfg, orbit_len)
         self.bunch = orbit_len - 3
         self.xing = 0
-        self.expect_next = None
         self.status = self.model.status()
+        # decisions on their way to the outputs, as [cycles left, test pulse, counter pulses, status]
+        self.decisions = []
         self.outcomes = []
         self.counts = dict(NO_EVENTS, fired=0, marked=0)
+        self.firings = []
         self.new_cfg = None
+        # commands of the strobe that begins the next crossing, drawn in the last cycle before it
+        self.upcoming = None
+        self.queued = []
+        self.draw = lambda ahead: dict(l1a_phase=None, ecr=False, resync=False)
 
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
         dut.tcd_timing.value = 0
+        dut.fc_cal_strobe.value = 0
+        dut.fc_cal_cmd.value = 0
         dut.csr_cal_start.value = 0
         dut.csr_cal_stop.value = 0
         dut.l1b_cal_outcome.value = 0
@@ -154,10 +170,14 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def cycle(self, timing, start=0, stop=0, outcome=0):
+    async def cycle(self, timing, strobe=None, start=0, stop=0, outcome=0):
+        """One cycle: the broadcast, the port register of the fast commands (None without a
+        strobe), the command pulses and the outcome of the latency buffer."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.tcd_timing.value = pack(TIMING, timing)
+        dut.fc_cal_strobe.value = int(strobe is not None)
+        dut.fc_cal_cmd.value = strobe or 0
         dut.csr_cal_start.value = start
         dut.csr_cal_stop.value = stop
         dut.l1b_cal_outcome.value = outcome
@@ -173,29 +193,57 @@ class Bench:
                     status=unpack(STATUS, int(dut.cal_csr_status.value)),
                     events=unpack(EVENTS, int(dut.cal_csr_events.value)))
 
-    async def crossing(self, l1a_phase=None, ecr=False, start_phase=None, stop_phase=None):
-        """One crossing of eight cycles as the timing unit broadcasts it, phases 1 to 7 and 0."""
+    def next_start(self, ahead):
+        """Commands of the crossing that begins next (ahead 1) or now (ahead 0), a queued set
+        first. l1a_phase is the broadcast phase of its L1A, 1 for the strobe that begins it."""
+        return self.queued.pop(0) if self.queued else self.draw(ahead)
+
+    async def crossing(self, start_phase=None, stop_phase=None, cut=None):
+        """One crossing as the timing unit broadcasts it: phases 1 to 7, then phase 0, whose cycle
+        holds the next strobe in the port register. cut is the phase at the ports (1 to 7) of a
+        resync strobe that ends the crossing in the cycle of broadcast phase cut and begins the
+        next one. The broadcast runs a cycle behind the port register."""
         model = self.model
+        begin = self.upcoming or self.next_start(0)
+        self.upcoming = None
         self.bunch = 0 if self.bunch + 1 >= self.orbit_len else self.bunch + 1
         self.xing = (self.xing + 1) & 0xFFFF
         calibration = model.pending is not None and model.pending["xing"] == self.xing
         record = model.pending
         l1a_seen = False
         sync_prior = model.sync_seen
-        for phase in list(range(1, 8)) + [0]:
+        last = 8 if cut is None else cut
+        for step in range(1, last + 1):
+            phase = step % 8
             timing = dict(running=1, phase=phase, bunch=self.bunch, xing=self.xing,
-                          xing_start=int(phase == 1), bc0=int(phase == 1 and self.bunch == 0),
-                          ecr=int(phase == 1 and ecr), l1a=int(phase == l1a_phase))
-            start = int(phase == start_phase)
-            stop = int(phase == stop_phase)
+                          xing_start=int(step == 1), bc0=int(step == 1 and self.bunch == 0),
+                          ecr=int(step == 1 and begin["ecr"]),
+                          resync=int(step == 1 and begin["resync"]),
+                          l1a=int(begin["l1a_phase"] == step))
+
+            # the port register: a misplaced L1A strobe, and in the last cycle the next strobe
+            strobe = None
+            if step == last:
+                self.upcoming = self.next_start(1)
+                following = 0 if self.bunch + 1 >= self.orbit_len else self.bunch + 1
+                self.upcoming["resync"] = self.upcoming["resync"] or cut is not None
+                strobe = ((FC_L1A if self.upcoming["l1a_phase"] == 1 else 0)
+                          | (FC_BC0 if following == 0 else 0)
+                          | (FC_ECR if self.upcoming["ecr"] else 0)
+                          | (FC_RESYNC if self.upcoming["resync"] else 0))
+            elif begin["l1a_phase"] == step + 1:
+                strobe = FC_L1A
+
+            start = int(step == start_phase)
+            stop = int(step == stop_phase)
             outcome = 0
             if self.outcomes and self.outcomes[0][0] <= 0:
                 outcome = 2 | self.outcomes.pop(0)[1]
             self.outcomes = [(wait - 1, refused) for wait, refused in self.outcomes]
-            seen = await self.cycle(timing, start, stop, outcome)
+            seen = await self.cycle(timing, strobe, start, stop, outcome)
 
             # calibration mark in the first two cycles, up to the first L1A
-            mark_expected = calibration and phase in (1, 2) and not l1a_seen
+            mark_expected = calibration and step in (1, 2) and not l1a_seen
             assert seen["mark"]["calibration"] == int(mark_expected), \
                 f"mark at xing {self.xing} phase {phase}"
             if mark_expected:
@@ -206,16 +254,19 @@ class Bench:
                     self.counts["marked"] += 1
                     self.outcomes.append((self.rng.randint(3, 20), self.rng.getrandbits(1)))
 
-            # registered results of the decision, seen from phase 4 at the ports
-            events = dict(NO_EVENTS)
-            if phase == 3:
-                pulse, events = self.expect_next
-                assert seen["tp_valid"] == int(pulse is not None), f"test pulse at xing {self.xing}"
-                if pulse is not None:
-                    assert (seen["tp_amplitude"], seen["tp_mask"]) == pulse
-                self.status = model.status()
-            else:
-                assert seen["tp_valid"] == 0
+            # registered results of a decision, seen in the cycle after it
+            for decision in self.decisions:
+                decision[0] -= 1
+            ready = [decision for decision in self.decisions if decision[0] == 0]
+            self.decisions = [decision for decision in self.decisions if decision[0] > 0]
+            assert len(ready) <= 1
+            pulse, events = None, dict(NO_EVENTS)
+            if ready:
+                _, pulse, events, self.status = ready[0]
+            assert seen["tp_valid"] == int(pulse is not None), f"test pulse at xing {self.xing}"
+            if pulse is not None:
+                assert (seen["tp_amplitude"], seen["tp_mask"]) == pulse
+                self.firings.append(self.xing)
             expected = {k: v for k, v in events.items() if k not in ("read_out", "refused")}
             got = {k: v for k, v in seen["events"].items() if k not in ("read_out", "refused")}
             assert got == expected, f"events at xing {self.xing} phase {phase}: {got} != {expected}"
@@ -231,11 +282,17 @@ class Bench:
                 model.sync_seen = False
             elif stop:
                 model.command = "stop"
-            elif timing["ecr"]:
+            elif timing["ecr"] or timing["resync"]:
                 model.sync_seen = True
-            if phase == 2:
-                self.expect_next = model.decide(self.bunch, self.xing, l1a_seen or bool(timing["l1a"]),
-                                                sync_prior)
+            l1a = l1a_seen or bool(timing["l1a"])
+            if step == 2:
+                # phase 3 at the ports, cut short when the resync strobe is in the port register
+                pulse, events = model.decide(self.bunch, self.xing, l1a, sync_prior, cut=cut == 2)
+                self.decisions.append([1, pulse, events, model.status()])
+            elif step == 1 and cut == 1:
+                # the pending crossing is decided in the cycle after its start all the same
+                pulse, events = model.decide(self.bunch, self.xing, l1a, sync_prior, cut=True)
+                self.decisions.append([2, pulse, events, model.status()])
 
 
 def make_cfg(rng, **fields):
@@ -247,9 +304,16 @@ def make_cfg(rng, **fields):
 
 
 async def run(bench, crossings, calibration_l1a=0.8, physics_l1a=0.05, starts=(), stops=(),
-              ecrs=()):
+              ecrs=(), cuts=0.0, resyncs=0.0):
+    """crossings crossings with random L1As, the start and stop pulses and ECRs of the listed
+    crossings, and resync strobes that cut a crossing short (cuts) or begin one in place (resyncs)
+    at the given rates. The commands of a crossing's strobe are drawn in the crossing before it, so
+    the first crossing of a call takes those drawn by the call before."""
     rng = bench.rng
-    for index in range(crossings):
+    assert 0 not in ecrs
+    position = 0
+
+    def draw(ahead):
         model = bench.model
         target = model.pending is not None and model.pending["xing"] == ((bench.xing + 1) & 0xFFFF)
         l1a_phase = None
@@ -257,9 +321,13 @@ async def run(bench, crossings, calibration_l1a=0.8, physics_l1a=0.05, starts=()
             l1a_phase = rng.choice([1, 1, 2, 3])
         elif rng.random() < physics_l1a:
             l1a_phase = rng.choice([1, 2, 3, 5])
-        await bench.crossing(l1a_phase=l1a_phase, ecr=index in ecrs,
-                             start_phase=5 if index in starts else None,
-                             stop_phase=6 if index in stops else None)
+        return dict(l1a_phase=l1a_phase, ecr=position + ahead in ecrs, resync=rng.random() < resyncs)
+
+    bench.draw = draw
+    for position in range(crossings):
+        cut = rng.choice([1, 2, 2, 3, 6]) if cuts and rng.random() < cuts else None
+        await bench.crossing(start_phase=5 if position in starts else None,
+                             stop_phase=6 if position in stops else None, cut=cut)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -347,3 +415,139 @@ async def settings_mid_run(dut):
     await run(bench, 64 * 3)
     assert bench.counts["fired"] == fired + 1 and bench.counts["done"] == 1
     assert bench.status["step"] == 0 and bench.status["pulse"] == 0 and bench.status["done"]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def resync_cut_firing_crossing(dut):
+    """Resync strobes at phase 2, 1 and 3 at the ports of the FIRE_BUNCH crossing of a loop with
+    PERIOD 1. The first two cut the crossing short and fire nothing in that orbit, the third does
+    not, and neither does an L1A strobe at phase 2."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 4)
+    cfg = make_cfg(rng, steps=2, loop_enable=1, period=1, fire_bunch=20, delay=5)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3 + 64 * 2, starts=(0,), ecrs=(1,))
+    assert bench.status["running"] and bench.counts["fired"] >= 2
+    for cut, l1a_phase, fires in ((2, None, False), (1, None, False), (3, None, True),
+                                  (None, 3, True), (2, None, False)):
+        while bench.bunch != cfg["fire_bunch"] - 2:
+            await run(bench, 1, physics_l1a=0)
+        bench.queued.append(dict(l1a_phase=l1a_phase, ecr=False, resync=False))
+        await run(bench, 1, physics_l1a=0)
+        fired = bench.counts["fired"]
+        await bench.crossing(cut=cut)
+        await run(bench, 64 - cfg["fire_bunch"], physics_l1a=0)
+        assert bench.counts["fired"] == fired + int(fires), \
+            f"resync strobe at phase {cut}, L1A at phase {l1a_phase}"
+    await run(bench, 64)
+    assert bench.status["running"]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def resync_cut_bunch_zero(dut):
+    """Resync strobes at phase 2 at the ports of bunch-0 crossings with PERIOD 2: the start crossing
+    of an armed sequencer moves an orbit later, as do the firing orbits of a running one, while a
+    resync strobe at phase 3 leaves them in place. A start written in the crossing before a cut
+    crossing waits for the next decision."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 5)
+    cfg = make_cfg(rng, steps=4, loop_enable=1, period=2, fire_bunch=10, delay=3)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+
+    # armed in the crossing of bunch 62, the ECR in the one of bunch 63
+    await run(bench, 2, starts=(0,), ecrs=(1,))
+    assert bench.bunch == 63
+    await bench.crossing(cut=2)
+    await run(bench, 1)
+    assert bench.status["armed"] and not bench.status["running"]
+    while bench.bunch != 0:
+        await run(bench, 1)
+    assert bench.status["running"] and not bench.status["armed"]
+    start = bench.xing
+
+    # an orbit not counted moves the next firing orbit by one
+    await run(bench, 63)
+    await bench.crossing(cut=2)
+    while len(bench.firings) < 2:
+        await run(bench, 1)
+    assert [(xing - start) & 0xFFFF for xing in bench.firings] == [10, 10 + 3 * 64], bench.firings
+
+    # a resync strobe at phase 3 of a bunch-0 crossing leaves the orbit counted
+    while bench.bunch != 63:
+        await run(bench, 1)
+    await bench.crossing(cut=3)
+    while len(bench.firings) < 3:
+        await run(bench, 1)
+    assert (bench.firings[2] - bench.firings[1]) & 0xFFFF == 2 * 64, bench.firings
+
+    # the start waits through the cut crossing and re-arms at the decision after it
+    await bench.crossing(start_phase=5)
+    await bench.crossing(cut=2)
+    assert bench.model.command == "start" and bench.model.running
+    await run(bench, 1)
+    assert bench.status["armed"] and not bench.status["running"]
+
+
+async def cut_calibration_crossing(bench, cut, l1a_phase):
+    """Runs the next calibration crossing with an L1A at the given broadcast phase and a resync
+    strobe at phase cut at the ports. Returns the marked and missed pulses that it added."""
+    while not (bench.model.pending is not None
+               and bench.model.pending["xing"] == (bench.xing + 2) & 0xFFFF):
+        await run(bench, 1, physics_l1a=0)
+    bench.queued.append(dict(l1a_phase=l1a_phase, ecr=False, resync=False))
+    await run(bench, 1, physics_l1a=0)
+    marked, missed = bench.counts["marked"], bench.counts["missed"]
+    await bench.crossing(cut=cut)
+    await run(bench, 2, physics_l1a=0)
+    assert not bench.status["pending"]
+    return bench.counts["marked"] - marked, bench.counts["missed"] - missed
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def resync_cut_calibration_crossing(dut):
+    """Calibration crossings cut short by a resync strobe at phase 1 or 2 at the ports are still
+    decided: marked by the L1A of the strobe that begins them, or missed without it. A resync
+    strobe at phase 3 leaves the crossing whole."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 6)
+    cfg = make_cfg(rng, steps=3, loop_enable=1, period=1, fire_bunch=12, delay=4)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3 + 64, starts=(0,), ecrs=(1,))
+    for cut, l1a_phase, marked, missed in ((2, 1, 1, 0), (2, None, 0, 1), (1, 1, 1, 0),
+                                           (1, None, 0, 1), (3, 2, 1, 0), (3, 3, 0, 1)):
+        seen = await cut_calibration_crossing(bench, cut, l1a_phase)
+        assert seen == (marked, missed), f"resync strobe at phase {cut}, L1A at phase {l1a_phase}"
+    assert bench.status["running"]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def resync_cut_after_calibration_l1a(dut):
+    """An L1A strobe at phase 1 at the ports of a calibration crossing, then a resync strobe at
+    phase 2: the L1A is the calibration event and the pulse is not missed."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 7)
+    cfg = make_cfg(rng, steps=3, loop_enable=1, period=1, fire_bunch=12, delay=4)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3 + 64, starts=(0,), ecrs=(1,))
+    assert await cut_calibration_crossing(bench, 2, 2) == (1, 0)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def random_resync_cuts(dut):
+    """Resync strobes at random phases, in place and cutting crossings short, with random starts
+    and stops, DELAY 1, 2 and 9 and PERIOD 1 and 2."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 8)
+    cfg = make_cfg(rng, steps=3, loop_enable=1, period=1, fire_bunch=rng.randrange(64), delay=1)
+    bench = Bench(dut, cfg, 64, rng.getrandbits(32))
+    await bench.reset()
+    await run(bench, 3, starts=(0,), ecrs=(1,))
+    for delay, period in ((1, 1), (2, 2), (9, 1)):
+        cfg.update(delay=delay, period=period, fire_bunch=rng.randrange(64))
+        bench.new_cfg = cfg
+        starts = set(rng.sample(range(64 * 5), 3))
+        stops = set(rng.sample(range(64 * 5), 2))
+        ecrs = {start + 2 for start in starts} | set(rng.sample(range(1, 64 * 6), 3))
+        await run(bench, 64 * 6, starts=starts, stops=stops, ecrs=ecrs, cuts=0.1, resyncs=0.03)
+    counts = bench.counts
+    assert counts["fired"] >= 3 and counts["marked"] and counts["missed"], counts
+    assert counts["read_out"] + counts["refused"] <= counts["marked"]
