@@ -63,10 +63,13 @@ module gt_cal_fv
   logic           [ CAL_AMP_W-1:0] tp_amplitude;
   logic           [NUM_TOWERS-1:0] tp_tower_mask;
 
+  // the fast-command inputs stand for the port register, which feeds both units
   gt_cal u_cal (
       .clk             (clk),
       .rst_n           (rst_n),
       .tcd_timing      (timing),
+      .fc_cal_strobe   (fc_strobe),
+      .fc_cal_cmd      (fc_cmd),
       .csr_timing_cfg  (timing_cfg),
       .csr_cal_cfg     (cal_cfg),
       .csr_cal_start   (cal_start),
@@ -104,8 +107,17 @@ module gt_cal_fv
     end
   end
 
+  // The decision cycle, unless a resync strobe in the port register cuts the
+  // crossing short there.
+  logic                    strobe_resync;
+  logic                    decide;
+
+  assign strobe_resync = fc_strobe && fc_cmd[FC_RESYNC];
+  assign decide = timing.phase == DecidePhase && !strobe_resync;
+
   // previous cycle
   logic                    decide_q;
+  logic                    strobe_resync_q;
   logic                    bunch_zero_q;
   logic                    bunch_fire_q;
   logic [      XING_W-1:0] xing_q;
@@ -116,15 +128,16 @@ module gt_cal_fv
   logic                    xing_start_q;
 
   always_ff @(posedge clk) begin
-    decide_q     <= timing.phase == DecidePhase;
-    bunch_zero_q <= timing.bunch == '0;
-    bunch_fire_q <= timing.bunch == cal_cfg.fire_bunch;
-    xing_q       <= timing.xing;
-    delay_q      <= cal_cfg.delay;
-    period_q     <= cal_cfg.period;
-    running_q    <= status.running;
-    tp_valid_q   <= tp_valid;
-    xing_start_q <= timing.xing_start;
+    decide_q        <= decide;
+    strobe_resync_q <= strobe_resync;
+    bunch_zero_q    <= timing.bunch == '0;
+    bunch_fire_q    <= timing.bunch == cal_cfg.fire_bunch;
+    xing_q          <= timing.xing;
+    delay_q         <= cal_cfg.delay;
+    period_q        <= cal_cfg.period;
+    running_q       <= status.running;
+    tp_valid_q      <= tp_valid;
+    xing_start_q    <= timing.xing_start;
   end
 
   // commands as software gave them: stopped, waiting for the sync, waiting
@@ -162,15 +175,14 @@ module gt_cal_fv
         seq_q <= (timing.ecr || timing.resync) ? SEQ_ORBIT : SEQ_SYNC;
       end else if (seq_q == SEQ_SYNC && (timing.ecr || timing.resync)) begin
         seq_q <= SEQ_ORBIT;
-      end else if (seq_q == SEQ_ORBIT && sync_before_q && armed_at_decision_q
-                   && timing.phase == DecidePhase
+      end else if (seq_q == SEQ_ORBIT && sync_before_q && armed_at_decision_q && decide
                    && timing.bunch == '0) begin
         seq_q <= SEQ_LIVE;
       end
       // the start crossing comes after the decision that took the start
       if (cal_start) begin
         armed_at_decision_q <= 1'b0;
-      end else if (timing.phase == DecidePhase) begin
+      end else if (decide) begin
         armed_at_decision_q <= 1'b1;
       end
       if (timing.xing_start) begin
@@ -368,6 +380,8 @@ module gt_cal_fv
         // firing orbit, once per firing orbit, and only while running after a start
         assert (!(tp_valid && tp_valid_q));
         assert (!tp_valid || (decide_q && bunch_fire_q));
+        // nothing fires in a crossing that a resync strobe cut short before its decision
+        assert (!tp_valid || !strobe_resync_q);
         assert (!tp_valid || (firing_orbit && ((decide_q && bunch_zero_q) || !fired_in_orbit_q)));
         assert (!tp_valid || (status.running && seq_q == SEQ_LIVE));
         assert (!tp_valid || !stopped_q);
@@ -396,6 +410,8 @@ module gt_cal_fv
         cover (events.missed);
         cover (events.skipped);
         cover (events.done);
+        cover (strobe_resync && timing.phase == DecidePhase && status.running);
+        cover (strobe_resync_q && events.missed);
       end
     end
   end
