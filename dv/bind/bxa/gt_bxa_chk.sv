@@ -1,21 +1,26 @@
 module gt_bxa_chk
   import gt_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input gt_link_rec_t [NUM_LINKS-1:0] lrx_bxa_rec,
-    input logic         [NUM_LINKS-1:0] lrx_bxa_rec_valid,
-    input logic                         bxa_capture,
-    input logic         [  PHASE_W-1:0] capture_phase,
-    input logic                         bxa_tpg_valid,
-    input logic                         aligned_bc0_tag,
-    input logic         [  BUNCH_W-1:0] aligned_bunch,
-    input logic         [NUM_LINKS-1:0] aligned_link_flag,
-    input logic         [NUM_LINKS-1:0] bxa_csr_mismatch,
-    input logic                         hist_busy,
-    input logic                         hist_done,
-    input logic                         bxa_csr_delay_write,
-    input logic                         bxa_csr_delay_apply
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input gt_link_rec_t [NUM_LINKS-1:0]                   lrx_bxa_rec,
+    input logic         [NUM_LINKS-1:0]                   lrx_bxa_rec_valid,
+    input logic                                           bxa_capture,
+    input logic         [  PHASE_W-1:0]                   capture_phase,
+    input logic                                           bxa_tpg_valid,
+    input logic                                           aligned_bc0_tag,
+    input logic         [  BUNCH_W-1:0]                   aligned_bunch,
+    input logic         [NUM_LINKS-1:0]                   aligned_link_flag,
+    input logic         [NUM_LINKS-1:0]                   bxa_csr_mismatch,
+    input logic                                           csr_bxa_hist_start,
+    input logic                                           hist_start,
+    input logic                                           hist_busy,
+    input logic                                           hist_done,
+    input logic         [NUM_LINKS-1:0]                   hist_no_gap,
+    input logic         [NUM_LINKS-1:0]                   hist_out_of_range,
+    input logic         [NUM_LINKS-1:0][HIST_INDEX_W-1:0] hist_phase,
+    input logic                                           bxa_csr_delay_write,
+    input logic                                           bxa_csr_delay_apply
 );
 
   // cycles from the capture that ends a run to its delay write
@@ -57,6 +62,35 @@ module gt_bxa_chk
   run_state_a :
   assert property (!(hist_busy && hist_done))
   else $error("histogram busy and done together");
+
+  // After CMD.HIST_START the run in progress is abandoned. Until the new run
+  // starts at a BC0, DONE stays clear, BUSY set, the results of the previous
+  // run stay as they are and no delays are staged or applied.
+  logic abandoned_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= 1'b0;
+    end else if (hist_start) begin
+      abandoned_q <= 1'b0;
+    end else if (csr_bxa_hist_start) begin
+      abandoned_q <= 1'b1;
+    end
+  end
+
+  abandoned_status_a :
+  assert property (abandoned_q |-> hist_busy && !hist_done && !bxa_csr_delay_write
+                   && !bxa_csr_delay_apply)
+  else $error("abandoned histogram run finished or staged delays");
+
+  abandoned_results_a :
+  assert property (abandoned_q |-> $stable(
+      hist_phase
+  ) && $stable(
+      hist_no_gap
+  ) && $stable(
+      hist_out_of_range
+  ))
+  else $error("results of the previous histogram run replaced by an abandoned run");
 
   delay_write_a :
   assert property (bxa_csr_delay_write |-> hist_done ##1 !bxa_csr_delay_write)
@@ -100,8 +134,13 @@ bind gt_bxa gt_bxa_chk u_gt_bxa_chk (
     .aligned_bunch      (bxa_tpg_aligned.bunch),
     .aligned_link_flag  (bxa_tpg_aligned.link_flag),
     .bxa_csr_mismatch   (bxa_csr_mismatch),
+    .csr_bxa_hist_start (csr_bxa_hist_start),
+    .hist_start         (hist_start),
     .hist_busy          (bxa_csr_hist_status.busy),
     .hist_done          (bxa_csr_hist_status.done),
+    .hist_no_gap        (bxa_csr_hist_status.no_gap),
+    .hist_out_of_range  (bxa_csr_hist_status.out_of_range),
+    .hist_phase         (bxa_csr_hist_status.phase),
     .bxa_csr_delay_write(bxa_csr_delay_write),
     .bxa_csr_delay_apply(bxa_csr_delay_apply)
 );

@@ -8,6 +8,11 @@ module gt_bxa_hist_chk
     input logic                   ram_write,
     input logic                   capture,
     input logic                   active_q,
+    input logic                   csr_bxa_hist_start,
+    input logic                   run_start,
+    input logic                   end_s4_q,
+    input logic                   end_s5_q,
+    input logic                   end_s6_q,
     input logic                   valid_s3_q,
     input logic [  HistPassW-1:0] pass_s3,
     input logic [  HistPassW-1:0] run_orbits,
@@ -30,6 +35,23 @@ module gt_bxa_hist_chk
   ram_port_a :
   assert property (!(ram_read && ram_write))
   else $error("histogram ram read and written in one cycle");
+
+  // A command abandons the run in progress. Until the next run starts, nothing
+  // is active and no end of the abandoned run is in flight.
+  logic abandoned_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= 1'b0;
+    end else if (run_start) begin
+      abandoned_q <= 1'b0;
+    end else if (csr_bxa_hist_start) begin
+      abandoned_q <= 1'b1;
+    end
+  end
+
+  abandoned_idle_a :
+  assert property (abandoned_q |-> !active_q && !end_s4_q && !end_s5_q && !end_s6_q)
+  else $error("histogram run or its end still in progress after CMD.HIST_START");
 
   // capture history, bit k set when a capture came k + 1 cycles ago
   logic [5:0] capture_history_q;
@@ -95,22 +117,27 @@ module gt_bxa_hist_chk
 endmodule
 
 bind gt_bxa_hist gt_bxa_hist_chk u_gt_bxa_hist_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ram_read     (ram_read),
-    .ram_write    (update_s6_q),
-    .capture      (capture),
-    .active_q     (active_q),
-    .valid_s3_q   (valid_s3_q),
-    .pass_s3      (pass_s3),
-    .run_orbits   (run_orbits),
-    .capture_s1_q (capture_s1_q),
-    .timing_bunch (timing_bunch),
-    .orbit_len    (orbit_len),
-    .mask_enable  (mask_enable),
-    .mask_start   (mask_start),
-    .mask_length  (mask_length),
-    .masked_s3_q  (masked_s3_q),
-    .update_s4_q  (update_s4_q),
-    .occupied_s4_q(occupied_s4_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ram_read          (ram_read),
+    .ram_write         (update_s6_q),
+    .capture           (capture),
+    .active_q          (active_q),
+    .csr_bxa_hist_start(csr_bxa_hist_start),
+    .run_start         (run_start),
+    .end_s4_q          (end_s4_q),
+    .end_s5_q          (end_s5_q),
+    .end_s6_q          (end_s6_q),
+    .valid_s3_q        (valid_s3_q),
+    .pass_s3           (pass_s3),
+    .run_orbits        (run_orbits),
+    .capture_s1_q      (capture_s1_q),
+    .timing_bunch      (timing_bunch),
+    .orbit_len         (orbit_len),
+    .mask_enable       (mask_enable),
+    .mask_start        (mask_start),
+    .mask_length       (mask_length),
+    .masked_s3_q       (masked_s3_q),
+    .update_s4_q       (update_s4_q),
+    .occupied_s4_q     (occupied_s4_q)
 );

@@ -60,18 +60,38 @@ def histogram_model(bench, command_cycle):
     return start, found, end
 
 
+def run_position(bench, command, entry):
+    """Pass and window index of a capture in the run that a command starts, None before it."""
+    start = next((e for e in bench.log
+                  if e["n"] >= command and e["begins"] and e["strobe"] and e["cmd"] & BC0), None)
+    if start is None or entry["n"] < start["n"]:
+        return None
+    cfg = start["cfg"]
+    length = min(max(cfg["orbit_len"], 64), 4096)
+    window_start = cfg["window_start"] % length
+    run_pass = entry["orbit"] - start["orbit"] - (entry["bunch"] < window_start)
+    return run_pass, (entry["bunch"] - window_start) % length
+
+
 async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_length, late,
-                        gap_len=4, near_empty=0, auto_align=1, no_gap=(), pulses=(), mask=None):
+                        gap_len=4, near_empty=0, auto_align=1, no_gap=(), pulses=(), mask=None,
+                        restart=None):
     """pulses: record bunches occupied on every link even inside the gap. mask: HIST_MASK
-    (enable, start, length) in the capture cycles, with random values in every other cycle."""
+    (enable, start, length) in the capture cycles, with random values in every other cycle.
+    restart: a second command in the last pass of the run, given as ("index", i) for the cycle
+    after the capture of window index i or ("end", k) for k cycles after the capture that ends
+    the run. The run is then abandoned, and the results are those of the run that the second
+    command starts."""
     rng = bench.rng
     bench.cfg.update(orbit_len=orbit_len, window_start=window_start, orbits=orbits, gap_len=gap_len,
                      near_empty=near_empty, auto_align=auto_align)
     length = bench.orbit_length()
     complete = (bench.cfg["capture_phase"] - 1) % 8
-    command = None
+    command = first_command = restart_at = None
     write = applied_seen = None
     busy_ok = True
+    results_kept = True
+    width = min(256, length)
     n = 0
     while True:
         strobe = cmd = 0
@@ -94,13 +114,27 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
                 if rng.random() < 0.01:
                     record = (0, 1, 0, (0,) * STRIPS)
                 bench.records[link] = record
-        hist_start = int(n == 37 + length * 8)
+        hist_start = int(n == 37 + length * 8 or bench.cycle_index == restart_at)
         entry = await bench.cycle(strobe, cmd, hist_start)
         if hist_start:
             command = entry["n"]
+            if first_command is None:
+                first_command = command
+                kept = (int(bench.dut.hist_phase.value), int(bench.dut.hist_no_gap.value))
         out = entry["out"]
-        if command is not None and entry["n"] > command and not out["done"]:
+        if first_command is not None and entry["n"] > first_command and not out["done"]:
             busy_ok &= bool(out["busy"])
+        if restart is not None and first_command is not None and not out["done"]:
+            results_kept &= kept == (int(bench.dut.hist_phase.value),
+                                     int(bench.dut.hist_no_gap.value))
+        if restart is not None and command is not None and command == first_command \
+                and entry["capture"]:
+            position = run_position(bench, command, entry)
+            if position is not None and position[0] == max(orbits, 1) - 1:
+                if restart[0] == "index" and position[1] == restart[1]:
+                    restart_at = entry["n"] + 1
+                elif restart[0] == "end" and position[1] == width - 1:
+                    restart_at = entry["n"] + restart[1]
         if out["delay_write"]:
             write = entry
         if write is not None and out["applied"] and applied_seen is None:
@@ -108,8 +142,15 @@ async def histogram_run(bench, orbit_len, window_start, orbits, gap_start, gap_l
         if applied_seen is not None or (write is None and out["done"] and not auto_align):
             break
         n += 1
-        assert n < length * 8 * (orbits + 6), "histogram run did not finish"
+        assert n < length * 8 * (orbits + 6) * (2 if restart else 1), "histogram run did not finish"
 
+    if restart is not None:
+        assert command != first_command, "no second command"
+        assert results_kept, "results of the previous run replaced before the new run ended"
+        # the abandoned run ends nothing and stages nothing
+        between = [e for e in bench.log if first_command < e["n"] and e["n"] <= command]
+        assert not any(e["out"]["done"] or e["out"]["delay_write"] for e in between), \
+            "abandoned run finished"
     start, found, end = histogram_model(bench, command)
     done_at = next(e["n"] for e in bench.log if e["n"] > command and e["out"]["done"])
     final = bench.log[-1]["out"]
@@ -261,3 +302,22 @@ async def window_end_positions(dut):
     # an apply that passed before the write only where the run ends within a crossing of it, and
     # not at the window ending at bunch 0 with capture phase 1, whose apply does not count
     assert late == {(0, 2), (0, 7), (1, 0)}, f"late applies {sorted(late)}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def restart_in_last_pass(dut):
+    """CMD.HIST_START in the last pass of a two-orbit run whose window crosses BC0, before that
+    BC0 and up to the cycle before DONE would rise: the run is abandoned without DONE, results or
+    delays, and the run started at the next BC0 gives the phases of the new skews."""
+    bench = Bench(dut, 30)
+    await bench.reset()
+    first = [link % 4 for link in range(LINKS)]
+    found, _, _ = await histogram_run(bench, 64, 32, 2, 40, 10, first)
+    assert found == [18 + skew for skew in first]
+    for seed, restart in enumerate((("index", 20), ("end", 1), ("end", 4), ("end", 6),
+                                    ("end", 7)), 31):
+        skews = [(link + seed) % 5 for link in range(LINKS)]
+        found, delays, _ = await histogram_run(bench, 64, 32, 2, 40, 10, skews, restart=restart)
+        dut._log.info("restart %s: phases %s", restart, sorted(set(found)))
+        assert found == [18 + skew for skew in skews], f"restart {restart}"
+        assert delays == [max(skews) - skew for skew in skews], f"restart {restart}"
