@@ -36,12 +36,13 @@ ifeq ($(PNR_TOP),gt_rin)
   export CORE_ASPECT_RATIO = 1.6
 endif
 
-# A smaller die shortens the clock tree, whose latency the input ports' hold has to cover, but
-# global routing stopped on congestion at 60 percent once synthesis took the unit's own port
-# delays, so the die is a little larger.
+# A smaller die shortens the clock tree, whose latency the input ports' hold has to cover. Once
+# synthesis took the unit's own port delays, global routing stopped on congestion at a density
+# of 0.65, and at 55 percent the hold repair ran out of buffers, so the cells are spread more
+# thinly on the same die.
 ifeq ($(PNR_TOP),gt_evb)
-  export CORE_UTILIZATION = 55
-  export PLACE_DENSITY = 0.65
+  export CORE_UTILIZATION = 60
+  export PLACE_DENSITY = 0.60
 endif
 
 # A builder's write data into a block FIFO macro met hold by 20 ps at repair and missed it
@@ -74,6 +75,12 @@ endif
 # as many buffers as there are cells.
 ifeq ($(PNR_TOP),gt_tcd)
   export HOLD_BUFFER_PERCENT = 100
+endif
+
+# The energies from gt_tpg enter gt_met straight into registers at the chip's minimum input
+# delay, and their hold buffers outnumber the repair's default share of the cells.
+ifeq ($(PNR_TOP),gt_met)
+  export HOLD_BUFFER_PERCENT = 40
 endif
 
 # hooks
