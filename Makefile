@@ -135,15 +135,18 @@ regs:
 	python3 sw/gen_regs.py --formatter "$(FORMAT)" $(if $(REGS_ROOT),--root $(REGS_ROOT))
 
 # full-size synthesis at the slow corner with static timing at both corners, outside CI;
-# SYN_MARGIN ps of the period are held back for the layout while the netlist is built
+# SYN_MARGIN ps of the period are held back for the layout while a unit's netlist is built, and
+# SYN_TOP_MARGIN for the full size, where at 550 ps a high-fanout setting register of gt_clu
+# was left 40 ps short by the synthesis estimate, while its own unit layout meets setup
 SYN_DIR := $(BUILD)/synth
 SYN_MARGIN ?= 550
+SYN_TOP_MARGIN ?= 650
 STA ?= sta -no_init -no_splash -exit
 CELL_MODELS := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7/verilog/stdcell
 synth:
 	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	python3 syn/sources.py rtl/gt_top.f rtl/macros > $(SYN_DIR)/sources.lst
-	$(call synth_cmd,gt_top,$(SYN_DIR),syn/gt_top.sdc,$(SYN_MARGIN)) > $(abspath $(SYN_DIR))/synth.log 2>&1
+	$(call synth_cmd,gt_top,$(SYN_DIR),syn/gt_top.sdc,$(SYN_TOP_MARGIN)) > $(abspath $(SYN_DIR))/synth.log 2>&1
 	for corner in slow fast; do \
 	  STA_NETLIST=$(SYN_DIR)/gt_top.v STA_TOP=gt_top STA_SDC=syn/gt_top.sdc STA_CORNER=$$corner \
 	  STA_RESET_REGISTER='u_rst_sync.release_q*' STA_RESET_FIRST='u_rst_sync.sync_q*' \
