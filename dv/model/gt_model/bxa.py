@@ -6,6 +6,8 @@ NUM_LINKS = 32
 RING_DEPTH = 16
 HIST_POSITIONS = 256
 COUNT_MAX = 255
+# a command starts its run at a BC0 whose strobe came up to this many cycles before the write completed
+START_LEAD = 2
 
 
 @dataclass
@@ -111,8 +113,11 @@ class Histogram:
         self.finished_at = None
         self.results = []
         self.log = []
+        self.last_bc0 = None
+        self.recent = []
 
     def start_command(self, cycle):
+        """A write of CMD.HIST_START that completes in this cycle, after its BC0 and capture."""
         # a run in progress is abandoned, and the last run that ended keeps its results
         if self.active:
             self.log.append((cycle, "run_abandoned"))
@@ -123,18 +128,35 @@ class Histogram:
         self.done = False
         self.applied = False
         self.log.append((cycle, "start_command"))
+        if self.last_bc0 is not None and self.last_bc0[0] >= cycle - START_LEAD:
+            self._start(*self.last_bc0)
+            # a capture this close to the BC0 that starts a run never ends it
+            for args in self.recent:
+                delays = self._count(*args)
+                assert delays is None, f"a capture in cycle {args[0]} ends a run that starts before it"
 
     def bc0(self, cycle, crossing, direct):
+        self.last_bc0 = (cycle, crossing, direct)
+        self.recent = []
         if self.pending:
-            self.pending = False
-            self.active = True
-            self.first_orbit = crossing.orbit
-            self.orbits = max(direct.hist_orbits, 1)
-            self.settings = direct
-            self.detect = None
-            self.log.append((cycle, "run_start", crossing.orbit))
+            self._start(cycle, crossing, direct)
+
+    def _start(self, cycle, crossing, direct):
+        self.pending = False
+        self.active = True
+        self.first_orbit = crossing.orbit
+        self.orbits = max(direct.hist_orbits, 1)
+        self.settings = direct
+        self.detect = None
+        self.log.append((cycle, "run_start", crossing.orbit))
 
     def capture(self, cycle, crossing, records, orbit_length, mask=HistMask()):
+        # kept for a command that completes shortly after the BC0 and starts its run there
+        if self.last_bc0 is not None and cycle <= self.last_bc0[0] + START_LEAD:
+            self.recent.append((cycle, crossing, records, orbit_length, mask))
+        return self._count(cycle, crossing, records, orbit_length, mask)
+
+    def _count(self, cycle, crossing, records, orbit_length, mask):
         if not self.active:
             return None
         direct = self.settings

@@ -57,8 +57,16 @@ HIST_RESTART = dict(before=-27, after2=2, after14=14, after27=27)
 TESTS += [
     dict(name=f"trigger_hist_restart_{case}_align{align}", toplevel="gt_trigger_tb", filelists=TOP,
          module="test_hist_restart",
-         env=dict(PYTHONPATH=PYTHONPATH, HIST_RESTART_OFFSET=str(offset), HIST_AUTO_ALIGN=str(align)))
+         env=dict(PYTHONPATH=PYTHONPATH, COCOTB_TEST_FILTER="restart_during_pass", HIST_RESTART_OFFSET=str(offset),
+                  HIST_AUTO_ALIGN=str(align)))
     for case, offset in HIST_RESTART.items() for align in (0, 1)
+]
+# a first CMD.HIST_START that completes 0 to 3 cycles after a BC0 strobe
+TESTS += [
+    dict(name=f"trigger_hist_start_after{offset}", toplevel="gt_trigger_tb", filelists=TOP,
+         module="test_hist_restart",
+         env=dict(PYTHONPATH=PYTHONPATH, COCOTB_TEST_FILTER="first_command_near_bc0", HIST_START_OFFSET=str(offset)))
+    for offset in range(4)
 ]
 TESTS += [
     dict(name="trigger_halo", toplevel="gt_trigger_tb", filelists=TOP, module="test_halo",

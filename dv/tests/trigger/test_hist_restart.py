@@ -7,8 +7,8 @@ import cocotb
 
 from gt_model.config import DirectConfig, TriggerConfig, direct_writes
 from gt_model.regs import ACTIVE_OFFSET, REGS
-from gt_model.stimulus import LinkSetup, delays_for
-from gt_model.trigger import TriggerModel
+from gt_model.stimulus import LinkSetup, captures_of, delays_for, strobe_plan
+from gt_model.trigger import Stimulus, TriggerModel
 from scenarios import run_seed, seeded
 from traffic import configure, finish, start_traffic
 from trigger_env import TriggerEnv
@@ -43,6 +43,16 @@ EXTRA_SETUP_PHASE = 7
 ACCESS_CYCLES = 4
 # the new results must read from this many cycles after the capture that ends the run
 SETTLE = 24
+# a run starts at the first BC0 whose strobe is at most this many cycles before the command completes
+START_LEAD = 2
+
+# a first command that completes 0 to 3 cycles after the BC0 strobe of orbit START_ORBIT, with the
+# capture in the strobe cycle and a one-orbit window from bunch 0, so that the capture of bunch 0 comes
+# before the command and belongs to the run that starts at that BC0
+START_ORBIT = 2
+START_CAPTURE_PHASE = 0
+START_GAP_LEN = 8
+START_CROSSINGS = 5 * ORBIT + 16
 
 BUSY, DONE, APPLIED = 1, 2, 4
 HIST_DONE_IRQ = REGS["IRQ_STATUS"].encode(HIST_DONE=1)
@@ -82,6 +92,42 @@ class OrbitGaps:
         end = self.plan(orbit)[link]
         if end is not None and end - bunch in range(1, GAP + 1):
             return strips
+        strips[rng.randrange(5)] = rng.randint(40, 3000)
+        return strips
+
+
+class CaptureGaps:
+    """Every frame occupied, except a gap of START_GAP_LEN captures per link and orbit, placed by the
+    capture that takes the frame, so that a link's phase is the end of its gap whatever its lag. In every
+    orbit a quarter of the links end the gap at START_GAP_LEN, so that their gap starts at bunch 0, and
+    one link has no gap."""
+
+    def __init__(self, seed, lags):
+        self.seed = seed
+        self.lags = lags
+        # crossing of every capture, counted from the first crossing of the traffic
+        self.crossings = []
+        self.plans = {}
+
+    def plan(self, orbit):
+        if orbit not in self.plans:
+            rng = random.Random(self.seed * 1_000_003 + 11 * orbit + 5)
+            ends = [rng.randint(START_GAP_LEN + 1, ORBIT - 1) for _ in range(NUM_LINKS)]
+            for link in range(orbit % 4, NUM_LINKS, 4):
+                ends[link] = START_GAP_LEN
+            ends[1 + (5 * orbit + self.seed) % (NUM_LINKS - 1)] = None
+            self.plans[orbit] = ends
+        return self.plans[orbit]
+
+    def strips(self, crossing, link):
+        rng = random.Random((self.seed * 1_000_003 + crossing) * 64 + link)
+        strips = [rng.randint(0, 12) for _ in range(5)]
+        capture = crossing + self.lags[link]
+        if 0 <= capture < len(self.crossings):
+            orbit, bunch = divmod(self.crossings[capture], ORBIT)
+            end = self.plan(orbit)[link]
+            if end is not None and end - bunch in range(1, START_GAP_LEN + 1):
+                return strips
         strips[rng.randrange(5)] = rng.randint(40, 3000)
         return strips
 
@@ -138,7 +184,7 @@ def restart_setup():
 async def restart_during_pass(dut):
     """CMD.HIST_START while a one-orbit run scans its pass across BC0, completing HIST_RESTART_OFFSET
     cycles after the strobe of that BC0 (before it when negative): the run is abandoned and restarts at
-    the next BC0. DONE and
+    that BC0 when the strobe came at most two cycles before, else at the next one. DONE and
     APPLIED clear on the command, BUSY stays set and DONE clear until the restarted run ends, the
     results and delays of the run before stay readable until then, and the abandoned run stages nothing.
     HIST_STATUS is polled in every crossing and one other register read after each poll."""
@@ -185,8 +231,9 @@ async def restart_during_pass(dut):
         return (cycle - first) // XING
 
     # the model: the first run ends at bunch 55 of orbit 2, the second is abandoned by the restart,
-    # and the restarted run starts at the next BC0 and ends at bunch 55 of the orbit after it
-    restart_orbit = RESTART_BC0 // ORBIT + (1 if restart > bc0 else 0)
+    # and the restarted run starts at the BC0 of RESTART_BC0 or the next one and ends at bunch 55 of the
+    # orbit after it
+    restart_orbit = RESTART_BC0 // ORBIT + (1 if restart - START_LEAD > bc0 else 0)
     assert len(hist.results) == 2, f"model runs that ended: {[crossing_of(r.cycle) for r in hist.results]}"
     before, after = hist.results
     assert crossing_of(before.cycle) == 2 * ORBIT + WINDOW_START - 1, f"model first run ends {before.cycle}"
@@ -281,6 +328,138 @@ async def restart_during_pass(dut):
         if record.read_data != kept_words[word]:
             failures["delays"].append(f"{name} LINK_DELAY{word} {record.read_data:#010x} in cycle {record.cycle} "
                             f"(crossing {crossing_of(record.cycle)}), the first run's {kept_words[word]:#010x}")
+
+    failures["model comparison"] += traffic.failures
+    failures["model comparison"] += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value"
+                                     for a in traffic.reads_unscored]
+    failed = {kind: texts for kind, texts in failures.items() if texts}
+    for kind, texts in failed.items():
+        dut._log.error("%s: %d failures", kind, len(texts))
+        for text in texts[:4]:
+            dut._log.error("  %s", text)
+    assert not failed, "failures: " + ", ".join(f"{kind} {len(texts)}" for kind, texts in failed.items())
+
+
+def start_offset():
+    return int(os.environ["HIST_START_OFFSET"])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="us")
+async def first_command_near_bc0(dut):
+    """A first CMD.HIST_START with no run in progress, completing HIST_START_OFFSET cycles after the BC0
+    strobe of orbit START_ORBIT: with 0 to 2 the run starts at that BC0, and counts the capture of bunch 0
+    made in the strobe cycle, and with 3 it starts at the next BC0. HIST_STATUS is polled in every
+    crossing, and BUSY, DONE and the phases must follow the run that the rule gives, and the model."""
+    offset = start_offset()
+    seed = run_seed()
+    rng = seeded(seed, 613 + offset)
+    env = TriggerEnv(dut)
+    await env.reset()
+
+    lags = [rng.randint(0, MAX_LAG) for _ in range(NUM_LINKS)]
+    lags[0] = MAX_LAG
+    links = [LinkSetup(lag, rng.randint(0, 7)) for lag in lags]
+    config = TriggerConfig(orbit_len=ORBIT, capture_phase=START_CAPTURE_PHASE, bx_offset=MAX_LAG + FRONT_END,
+                           delays=delays_for(links), taps=(0, 1, 1, 0, 0, 0), srp_low=(500,) * NUM_LINKS,
+                           srp_high=(5000,) * NUM_LINKS)
+    await configure(env, config, DirectConfig())
+    await env.write_all(direct_writes(DirectConfig(hist_orbits=1, hist_window_start=0,
+                                                   hist_gap_len=START_GAP_LEN, hist_near_empty=0,
+                                                   hist_occ_level=16)))
+    source = CaptureGaps(seed * 23 + offset, lags)
+
+    def strobes(first):
+        # the captures, found by the model from the timing alone, place the gaps
+        plan = strobe_plan(first, START_CROSSINGS, ORBIT)
+        probe = Stimulus(env.start, first + XING * START_CROSSINGS, strobes=plan, resets=env.resets,
+                         apb=env.apb_log)
+        source.crossings = [(c.cycle - first) // XING for c in captures_of(probe)]
+        return plan
+
+    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=START_CROSSINGS, links=links, source=source,
+                                  front_end_offset=FRONT_END, strobes=strobes)
+    first = traffic.first
+    bc0 = first + XING * ORBIT * START_ORBIT
+
+    command = (bc0 + offset - 2, True, REGS.address("CMD"), REGS["CMD"].encode(HIST_START=1), "command")
+    reads = []
+    for crossing in range(1, START_CROSSINGS - 6):
+        reads.append((first + XING * crossing + POLL_SETUP_PHASE, False, REGS.address("HIST_STATUS"), "poll"))
+        names = [("HIST_PHASE", i) for i in range(8)] + [("HIST_NO_GAP", 0), ("STATUS", 0)]
+        name, index = names[crossing % len(names)]
+        reads.append((first + XING * crossing + EXTRA_SETUP_PHASE, False, REGS.address(name, index), "extra"))
+    reads = [(setup, write, address, 0, label) for setup, write, address, label in reads
+             if abs(setup - command[0]) >= ACCESS_CYCLES]
+    records = []
+    for setup, write, address, data, label in sorted(reads + [command]):
+        record = await env.access(write, address, data, setup_cycle=setup)
+        assert record.setup == setup, f"{label} access set up in cycle {record.setup}, planned {setup}"
+        if address in [REGS.address("HIST_PHASE", i) for i in range(8)]:
+            # the phase of a link without a gap is not specified, so phases are compared per link below
+            record.check = False
+        records.append((label, record))
+    model = await finish(env, traffic, dut._log)
+
+    written = next(record for label, record in records if label == "command")
+    assert not written.error, "CMD write answered with pslverr"
+    assert written.cycle == bc0 + offset, \
+        f"the command completes in cycle {written.cycle}, {written.cycle - bc0} cycles after the BC0 strobe"
+    polls = [record for label, record in records if label == "poll"]
+    extra = [record for label, record in records if label == "extra"]
+
+    def crossing_of(cycle):
+        return (cycle - first) // XING
+
+    # the rule: the first BC0 whose strobe is no earlier than START_LEAD cycles before the command
+    start_orbit = START_ORBIT if offset <= START_LEAD else START_ORBIT + 1
+    run_end = (start_orbit + 1) * ORBIT - 1
+    want_phases = source.plan(start_orbit)
+    assert source.plan(START_ORBIT) != source.plan(START_ORBIT + 1), "both orbits give the same phases"
+
+    # the model must follow the rule and the plan
+    hist = model.histogram
+    starts = [entry for entry in hist.log if entry[1] == "run_start"]
+    assert [entry[0] for entry in starts] == [first + XING * ORBIT * start_orbit], f"model run starts {starts}"
+    assert len(hist.results) == 1, f"model runs that ended: {[crossing_of(r.cycle) for r in hist.results]}"
+    result = hist.results[0]
+    assert crossing_of(result.cycle) == run_end, f"model run ends in crossing {crossing_of(result.cycle)}"
+    model_phases = [None if flag else phase for flag, phase in zip(result.no_gap, result.phases)]
+    assert model_phases == want_phases, f"model phases {model_phases}, planned {want_phases}"
+    dut._log.info("command %d cycles after the BC0 strobe of crossing %d; run starts at the BC0 of orbit %d and "
+                  "ends in crossing %d", offset, START_ORBIT * ORBIT, start_orbit, run_end)
+
+    failures = defaultdict(list)
+    end_cycle = result.cycle
+    for record in polls:
+        status = record.read_data
+        where = f"HIST_STATUS {status:#x} in cycle {record.cycle} (crossing {crossing_of(record.cycle)})"
+        if record.cycle < written.cycle and status & (BUSY | DONE):
+            failures["status"].append(f"{where}: no command yet, BUSY and DONE must be clear")
+        elif written.cycle < record.cycle < end_cycle and status & (BUSY | DONE) != BUSY:
+            failures["status"].append(f"{where}: the run has not ended, BUSY must be set and DONE clear")
+        elif record.cycle >= end_cycle + SETTLE and status & (BUSY | DONE) != DONE:
+            failures["status"].append(f"{where}: the run has ended, DONE must be set and BUSY clear")
+
+    phase_words = [REGS.address("HIST_PHASE", i) for i in range(8)]
+    late_words = set()
+    for record in extra:
+        if record.cycle < end_cycle + SETTLE:
+            continue
+        where = f"cycle {record.cycle} (crossing {crossing_of(record.cycle)})"
+        if record.address in phase_words:
+            index = phase_words.index(record.address)
+            late_words.add(index)
+            wrong = {link: phase for link, phase in phase_bytes(record.read_data, index).items()
+                     if want_phases[link] is not None and phase != want_phases[link]}
+            if wrong:
+                failures["phases"].append(f"HIST_PHASE{index} {record.read_data:#010x} in {where}: links "
+                                          f"{sorted(wrong)} read {[wrong[l] for l in sorted(wrong)]}, model "
+                                          f"{[want_phases[l] for l in sorted(wrong)]}")
+        elif record.address == REGS.address("HIST_NO_GAP") and record.read_data != bits(result.no_gap):
+            failures["results"].append(f"HIST_NO_GAP {record.read_data:#010x} in {where}, model "
+                                       f"{bits(result.no_gap):#010x}")
+    if late_words != set(range(8)):
+        failures["phases"].append(f"HIST_PHASE words {sorted(set(range(8)) - late_words)} not read after the run")
 
     failures["model comparison"] += traffic.failures
     failures["model comparison"] += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value"
