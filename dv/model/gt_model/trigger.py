@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 from .bxa import Alignment, Histogram, HistMask, NUM_LINKS
 from .cluster import find_clusters
-from .config import RegisterFile
+from .config import RegisterFile, trigger_from_words
 from .frames import UNLOCKED_RECORD, OutputFrame, pack_cluster_lane, pack_output_frame
 from .lrx import RECORD_DELAY, LinkReceiver
 from .met import transverse_sums
@@ -13,8 +13,8 @@ from .tpg import PrimitiveGenerator, classes, halo_out, total_energy, CLASS_HIGH
 
 CAPTURE_TO_OUTPUT = 30
 RELEASE_TO_ACTIVE = 3
-# auto-align delays reach the staging copies this many cycles after the capture that ends the run
-DELAY_STAGE_CYCLES = 8
+# auto-align delays reach the staging copies this many cycles after the capture at the ports that ends the run
+DELAY_STAGE_CYCLES = 9
 COUNTER_MAX = 0xFFFF
 HALO_PORTS = ("n", "ne", "e", "se", "s", "sw", "w", "nw")
 
@@ -251,7 +251,7 @@ class TriggerModel:
         self.cut_cycles.append(cycle)
 
     def _cycle(self, cycle, stimulus):
-        # staged ahead of the capture of the same cycle, which then sees delays loaded late
+        # staged ahead of the apply and the register writes of the same cycle
         if self.delays_staged_at == cycle:
             self._stage_delays(cycle)
         self._logic(cycle, stimulus)
@@ -269,20 +269,26 @@ class TriggerModel:
                 self.histogram.applied = True
                 self.histogram.log.append((cycle, "applied"))
 
+    def _run_delay_words(self):
+        """LINK_DELAY words as the run stages them, where links without a new delay keep their active one."""
+        words = {}
+        for word in range(NUM_LINKS // 8):
+            address = REGS.address("LINK_DELAY", word)
+            value = self.regs.active[address]
+            for position in range(8):
+                delay = self.run_delays.get(8 * word + position)
+                if delay is not None:
+                    value = (value & ~(0xF << (4 * position))) | (delay << (4 * position))
+            words[address] = value
+        return words
+
     def _stage_delays(self, cycle):
         """Write the run's delays to staging, and to the active copies when an apply has passed since
         the capture that ended the run, an apply in that capture's own cycle included."""
         late = self.applied_since_run_end
         self.delays_staged_at = None
         self.applied_since_run_end = False
-        for word in range(NUM_LINKS // 8):
-            address = REGS.address("LINK_DELAY", word)
-            # links without a new delay keep their active one
-            value = self.regs.active[address]
-            for position in range(8):
-                delay = self.run_delays.get(8 * word + position)
-                if delay is not None:
-                    value = (value & ~(0xF << (4 * position))) | (delay << (4 * position))
+        for address, value in self._run_delay_words().items():
             self.regs.load(address, value, active=late)
         if late:
             self.histogram.applied = True
@@ -357,6 +363,9 @@ class TriggerModel:
         if bunch == self.switch_offset % active.orbit_length:
             pending = self.apply_at is not None and not self.regs.held()
             self.in_use = self.regs.trigger("staging") if pending else active
+            # the trigger path runs a cycle behind the ports, so it takes delays staged in the next cycle
+            if self.delays_staged_at == cycle + 1 and (pending or self.applied_since_run_end):
+                self.in_use = self._with_run_delays("staging" if pending else "active")
         config = self.in_use
         aligned = self.alignment.capture(cycle, crossing, records, config.with_changes(
             orbit_len=active.orbit_len, bx_offset=active.bx_offset))
@@ -404,6 +413,11 @@ class TriggerModel:
                 met=met,
             )
         )
+
+    def _with_run_delays(self, copy):
+        words = self._run_delay_words()
+        word = self.regs.word(copy)
+        return trigger_from_words(lambda name, index=0: words.get(REGS.address(name, index), word(name, index)))
 
     # expected output words by cycle
 

@@ -28,7 +28,7 @@ POLL_SETUP_PHASE = 3
 EXTRA_SETUP_PHASE = 6
 # the run starts at the BC0 of orbit 2, so a window that ends at bunch 0 ends it in crossing 512
 RUN_END_AT_BC0 = (2 + ORBITS) * ORBIT
-STAGE_CYCLES = 8
+STAGE_CYCLES = 9
 # delays staged after the apply load into the active copies at most this many cycles after it
 LATE_LOAD = 9
 
@@ -268,7 +268,7 @@ async def apply_with_done(dut):
     run = await auto_align_run(dut, 1, rng, capture_phase=1, bx_offset=bx_offset, extra_reads=reads)
     traffic, model = run.traffic, run.model
 
-    # the model's outcome: the run ends in the apply cycle and the delays are staged eight cycles later.
+    # the model's outcome: the run ends in the apply cycle and the delays are staged nine cycles later.
     # With BX_OFFSET 1 that apply counts, so they load with the staging write and act from the BC0-tagged
     # aligned crossing of this BC0. With BX_OFFSET 0 the capture that ends the run is that crossing, so they
     # wait in staging for the next BC0, where APPLIED rises and they act.
