@@ -160,6 +160,12 @@ Trigger links and alignment
    * - masked capture inside the histogram window
      - ``gt_bxa_cov.c_hist_mask_inside_window``
      - ``bxa_hist``, ``calibration_cases_hist_mask_on``
+   * - ``CMD.HIST_START`` during a histogram run, which abandons it
+     - ``gt_bxa_cov.c_hist_run_abandoned``
+     - ``bxa_hist`` (``restart_in_last_pass``), ``trigger_hist_restart_*``
+   * - ``CMD.HIST_START`` while the end of a run is in the pipeline, up to the cycle before ``DONE``
+     - ``gt_bxa_cov.c_hist_end_abandoned``
+     - ``bxa_hist`` (``restart_in_last_pass``)
    * - auto-align after a window that ends at the last bunch (window start 0)
      - ``gt_bxa_cov.c_hist_window_before_bc0``, ``gt_bxa_cov.c_hist_run_end``
      - ``trigger_hist_apply_last_bunch``
@@ -897,6 +903,17 @@ an ECR or resync, a write just before and just after the ECR strobe, ``DELAY`` e
 and one crossing more, ``FIRE_BUNCH`` beyond the orbit, a stop while a crossing is pending, a start and
 stop in one write, a pulse count lowered below the pulse number, a loop and a counter clear.
 
+The unit test ``cal`` drives the timing broadcast and the port register of the fast commands of
+``gt_cal`` as the timing unit and its strobe register give them, and compares the test pulse, the
+mark, the counter pulses and the status with its own model in every cycle. Besides random L1As,
+starts, stops and settings, it sends resync strobes at phase 1, 2 and 3 at the ports of the
+``FIRE_BUNCH`` crossing, of bunch-0 crossings (the start crossing included) and of calibration
+crossings with and without the L1A of their own strobe, and at random phases in a run with ``DELAY``
+1, 2 and 9. A crossing cut short at phase 1 or 2 must fire nothing, must not count as the first
+crossing of an orbit and must still decide its pending crossing, and a start written before it must
+wait for the next decision. ``cal_resync_cut_after_l1a`` sends an L1A strobe at phase 1 of a
+calibration crossing and a resync strobe at phase 2, and expects the L1A marked and no missed pulse.
+
 The ``calibration_*`` tests run ``gt_top`` in the readout bench with orbits of 64 crossings,
 ``L1B_LATENCY`` 20 and ``DELAY`` 22. The test's central trigger runs its own copy of the schedule from
 the ECR or resync that it sends and places the calibration L1As, and the front ends add every pulse to
@@ -942,8 +959,9 @@ the outcome that its case was built for.
      - a strobe with resync and L1A at phase 1 of a calibration crossing whose own strobe carries no
        L1A, so the L1A is a physics event of the new crossing and the pulse is missed
 
-The points are taken at the top-level ports, on the event stream, the test-pulse port, the fast
-commands and the register reads.
+The points of ``gt_top_cov`` are taken at the top-level ports, on the event stream, the test-pulse
+port, the fast commands and the register reads. Those of ``gt_cal_cov`` watch the decision cycle of
+``gt_cal`` and the port register of the fast commands.
 
 .. list-table::
    :header-rows: 1
@@ -985,6 +1003,12 @@ commands and the register reads.
    * - refused pulse read in FULL
      - ``gt_top_cov.c_cal_refused_full_read``
      - ``calibration_fifo_full``
+   * - decision of a running sequencer cut short by a resync strobe at phase 2 at the ports
+     - ``gt_cal_cov.c_cal_decision_cut``
+     - ``cal``, ``calibration_cases_cut_firing``, ``calibration_cases_cut_orbit_start``
+   * - calibration crossing decided in a decision cycle cut short by a resync strobe
+     - ``gt_cal_cov.c_cal_pending_decided_in_cut``
+     - ``cal``, ``calibration_cases_cut_pending``
 
 Calibration cases
 -----------------
