@@ -172,7 +172,7 @@ def launched_inputs(folder):
                               f"the chip figure nor the launching latency")
     if not launched:
         raise ReportError(f"{top} states a launching latency of {launch} ps and no input has it")
-    # the reset is asynchronous and has a false path in the SDC
+    # the reset comes from the synchronizer of gt_top, which no unit layout holds
     chip.pop("rst_n", None)
     return launched, chip
 
