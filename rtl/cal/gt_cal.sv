@@ -80,6 +80,7 @@ module gt_cal
 
   logic                                decide_next_q;
   logic                                strobe_resync;
+  logic                                decide_mark;
   logic                                decide;
   logic                                command_start;
   logic                                command_stop;
@@ -117,9 +118,11 @@ module gt_cal
 
   // A resync strobe at phase 1 at the ports begins a crossing in the decision
   // cycle, and one at phase 2 is then only in the port register, so either
-  // cancels the decision.
+  // cancels the decision. The calibration crossing is still decided in a
+  // crossing cut at phase 2, as gt_l1b marks its L1A there.
   assign strobe_resync = fc_cal_strobe && fc_cal_cmd[FC_RESYNC];
-  assign decide = decide_next_q && !tcd_timing.xing_start && !strobe_resync;
+  assign decide_mark = decide_next_q && !tcd_timing.xing_start;
+  assign decide = decide_mark && !strobe_resync;
 
   // start and stop requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -194,7 +197,7 @@ module gt_cal
   // its phase 3 at the ports unless a resync strobe began a new crossing
   // there. A record is then still freed, so it can never mark a second L1A.
   assign decided = target_xing_s1_q;
-  assign taken = !target_open_s1_q || (decide && tcd_timing.l1a);
+  assign taken = !target_open_s1_q || (decide_mark && tcd_timing.l1a);
   assign pending_kept = pending_q && !decided;
 
   assign orbit_begin = decide && sequencing && bunch_zero_s1_q;
