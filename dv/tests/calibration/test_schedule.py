@@ -264,8 +264,14 @@ async def strobe_phases_and_cuts(dut):
     model = trace.run()
     assert fired(model) == [(133, 0, 0), (197, 0, 1)] and len(model.marks) == 2
 
-    # the bunch 0 of crossing 192 cut after three cycles: the next firing orbit begins at crossing 256
+    # the bunch 0 of crossing 192 cut after two cycles: the next firing orbit begins at crossing 256
+    trace = started(cal, crossings=400)
+    trace.cut(192, 2)
+    model = trace.run()
+    assert fired(model) == [(133, 0, 0), (261, 0, 1)]
+
+    # a resync strobe at phase 3 does not cut the crossing short for the sequencer
     trace = started(cal, crossings=400)
     trace.cut(192, 3)
     model = trace.run()
-    assert fired(model) == [(133, 0, 0), (261, 0, 1)]
+    assert fired(model) == [(133, 0, 0), (197, 0, 1)]
