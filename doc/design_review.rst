@@ -508,3 +508,29 @@ The landed tree of the local-DAQ port was read again. These cases held for it an
      - low
      - The model counts the reject decision of an event that a resync later flushes, as specified. The specification gives, in cycles at the ports, which packets near a resync are checked against the old slots, which against the new ones and which are dropped uncounted, as the design does, and the model follows it without a margin.
      - ``readout_overload_reject``, ``readout_overload_mismatch``, ``readout_runs``
+
+Review of the released block
+----------------------------
+
+The released block was read again as a whole. These cases held for it and were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A resync strobe at phase 2 at the ports of a firing crossing reached the sequencer's decision a cycle late, so the sequencer fired a test pulse, advanced its step and pulse, and left a calibration crossing pending, and a bunch-0 crossing cut there counted as the first crossing of an orbit.
+     - high
+     - ``gt_cal`` takes the port register of the fast commands and cancels the decision when it carries resync. The calibration crossing is still decided in the cut crossing. A strobe at phase 3 or later does not cut the crossing short for the sequencer.
+     - ``calibration_cases_cut_firing``, ``calibration_cases_cut_orbit_start``, ``calibration_cases_cut_pending``, ``calibration_model``, ``cal``, ``cal_resync_cut_after_l1a``, the proofs ``cal_record`` and ``cal_pulse``, the checker of ``gt_cal``
+   * - ``CMD.HIST_START`` during the last pass of a run, after the BC0 inside it, let the abandoned run end before the restart: ``DONE`` rose with ``BUSY`` still set, the phases were replaced and, with auto-align, the abandoned run staged its delays.
+     - medium
+     - The command ends the run in progress and cuts the capture pipeline and its end stages, and a finish in the cycle of the command is dropped. The specification states in port terms which BC0 starts a run.
+     - ``trigger_hist_restart_*``, ``trigger_hist_start_after*``, ``bxa_hist``, the checkers of ``gt_bxa``
+   * - The false path from ``rst_n`` applied to every unit layout, where ``rst_n`` is the synchronized reset driving the asynchronous clears directly, so recovery and removal were timed at neither corner, and the SDC's unit sections never applied in synthesis, which gave the current design as an object rather than its name.
+     - medium
+     - The false path applies to the chip port of ``gt_top`` alone. The sign-off report gives recovery and removal at both corners and the check fails on negative slack or on no timed reset path. Buffers at the root of the reset net after the clock tree meet removal. ``make synth`` times both checks with the reset net ideal, like the clock.
+     - ``make pnr`` (``pnr/check.py``), ``make synth`` (``syn/report.py``)

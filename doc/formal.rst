@@ -234,7 +234,7 @@ With the L1A FIFO read two entries ahead of the descriptor register, the proofs 
 
 ``cal_record``, ``cal_pulse``, ``cal_counters`` and ``cal_cover`` were added later and run on their own with ``make formal ONLY=cal_*``. Each took 1 to 3 s. The first two are k-induction over 12 steps with lemmas that tie the harness to the unit: the firings not yet decided against the pending bit, the harness's calibration crossing against the record, the look-ahead compare and the mark registers, the orbit countdown and firing-orbit flag, the command register against the start and stop pulses, and the timing unit before its first strobe. ``cal_counters`` is proved by PDR. The cover run reached a firing, a calibration L1A, a missed pulse, a skipped firing and the end of a sequence in 7 to 9 steps. On copies of the RTL, ``cal_record`` fails for a firing that ignores a pending record, and ``cal_pulse`` fails for a firing in the decision that takes a stop and for an orbit countdown that ends one orbit early.
 
-With the decision of ``gt_cal`` cancelled by a resync strobe in the port register, the four tasks were run again with ``make formal ONLY=cal_record,cal_pulse,cal_counters,cal_cover``. ``cal_pulse`` (1.0 s) and ``cal_counters`` (1.6 s) passed, and the cover run (2.0 s) also reached a decision cut short while running in step 10 and a missed pulse decided in such a cycle in step 11. ``cal_record`` ends in a counterexample from reset in step 11 (1.2 s), which is a fault of the RTL: a firing with ``DELAY`` 1, a strobe with L1A at phase 1 at the ports of its calibration crossing and a resync strobe at phase 2. The latency buffer marks the L1A, and the sequencer, whose decision the resync cancels, counts a missed pulse as well.
+With the decision of ``gt_cal`` cancelled by a resync strobe in the port register, and the calibration crossing still decided in a crossing cut at phase 2, the four tasks were run again with ``make formal ONLY=cal_record,cal_pulse,cal_counters,cal_cover``. ``cal_record`` (2.0 s) and ``cal_pulse`` (2.0 s) were proved by induction at depth 12, ``cal_counters`` (3.2 s) by PDR, and the cover run (2.6 s) reached all its cases, among them a decision cut short while running and a missed pulse decided in such a cycle. On the tree in which the cut also cancelled the take of the calibration crossing, ``cal_record`` ended in a counterexample from reset in step 11: a firing with ``DELAY`` 1, a strobe with L1A at phase 1 at the ports of its calibration crossing and a resync strobe at phase 2, whose L1A the latency buffer marked while the sequencer counted a missed pulse.
 
 ``ldq`` and ``ldq_cover`` were added later and run on their own with ``make formal ONLY=ldq,ldq_cover``, two at a time, on the 8-core machine at a load average of 10 to 16. The proof took 4 to 7 s and the cover run 13 to 22 s, which reached its cases in 5 to 18 steps. With the reader's next-pair register and the RAM's read data free outside the cycle after a read, the proof closes at the same depth of 4 steps in 13 s and the cover run takes 22 to 39 s and reaches its cases in 5 to 18 steps, at a load average of about 25. A bounded check of the same harness over 20 steps from reset, lemmas included, took 97 to 107 s and passed. On copies of the RTL, a bounded check of 12 to 20 steps with the lemmas left out (parameter ``LEMMAS`` 0) fails on a property for each of these faults: a header of exactly the room left dropped, a selected fragment without room kept, the prescale count reloaded one too high, the halves of a pair swapped in the waiting entry, the reservation of a cut copy counted down on odd beats, a read of a pair not yet written, ``ldq_axis_tlast`` on word 7 of every pair, a pair released while its last word waits, the port register loaded under backpressure, and a dropped pulse for an unselected header. No fault of the RTL was found.
 
