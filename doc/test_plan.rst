@@ -190,6 +190,10 @@ Trigger links and alignment
        strobe, with and without auto-align
      - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
      - ``trigger_hist_restart_*``
+   * - a first ``CMD.HIST_START`` with no run in progress completing 0, 1, 2 and 3 cycles after a BC0
+       strobe, with the capture in the strobe cycle and a window from bunch 0
+     - ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_start_after*``
 
 The ``trigger_hist_apply_*`` tests run a two-orbit histogram run with auto-align on a 128-crossing
 orbit, with links whose gaps end up to four positions apart, and read ``HIST_STATUS`` and then the
