@@ -13,7 +13,7 @@ Cells after synthesis are those of the runs in `Results`_.
    :widths: 10 10 8 12 60
 
    "gt_tcd", 1, 0, "804", "timing, throttle and counters"
-   "gt_cal", 1, 0, "1,020", "calibration sequencer"
+   "gt_cal", 1, 0, "1,017", "calibration sequencer"
    "gt_lrx", 32, 0, "1,345", "trigger link receiver"
    "gt_tet", 1, 0, "3,651", "adder tree of the total energy and the window"
    "gt_ttx", 1, 0, "5,196", "output lanes with CRC-16"
@@ -209,7 +209,7 @@ The checked inputs are every input of ``gt_l1b``, ``gt_evb`` and ``gt_tpg`` that
 Results
 -------
 
-Each row is the layout of one unit in ``build/pnr``, made with ``make pnr-unit`` on four threads, two units at a time, on a machine shared with other jobs, from the RTL, SDC and configuration of this tree. All fifteen units pass ``pnr/check.py --equiv``. Cells count every placed cell but fill, tap and end cells, so they include the clock tree, the repair buffers and the reset delay. Area and utilization are the router's, macros included. Slacks are in ps, and the minutes are the wall time of the flow alone, without synthesis and the equivalence check.
+Each row is the layout of one unit in ``build/pnr``, made with ``make pnr-unit`` on two to six threads, up to three units at a time, on a machine shared with other jobs, from the RTL, SDC and configuration of this tree. All fifteen units pass ``pnr/check.py --equiv``. Cells count every placed cell but fill, tap and end cells, so they include the clock tree, the repair buffers and the reset delay. Area and utilization are the router's, macros included. Slacks are in ps, and the minutes are the wall time of the flow alone, without synthesis and the equivalence check.
 
 The least setup slack is 188.9 ps at WC in ``gt_l1b``. The least hold slacks are 8.0 ps in ``gt_srp`` and 8.4 ps in ``gt_rin``, both at BC, and the least removal slack is 33.4 ps in ``gt_lrx`` at BC.
 
@@ -218,7 +218,7 @@ The least setup slack is 188.9 ps at WC in ``gt_l1b``. The least hold slacks are
    :widths: 8 7 5 6 6 6 5 6 5 6 6 6 6 4 5 5 8
 
    "gt_tcd", "1,614", 0, "197", 82, 566.6, 33.9, 786.9, 19.6, 1602.1, 43.8, 1695.0, 36.6, 0, yes, 0.5, equivalent
-   "gt_cal", "1,754", 0, "219", 71, 812.9, 22.6, 1318.1, 19.7, 1696.6, 57.4, 1740.1, 39.7, 0, yes, 0.7, equivalent
+   "gt_cal", "1,761", 0, "220", 71, 801.1, 23.4, 1301.8, 20.4, 1702.2, 54.4, 1743.1, 38.0, 0, yes, 0.5, equivalent
    "gt_lrx", "1,629", 0, "240", 58, 1491.3, 38.6, 1653.6, 19.1, 1599.9, 39.8, 1690.3, 33.4, 0, yes, 0.9, equivalent
    "gt_tet", "6,159", 0, "766", 73, 865.2, 41.7, 1336.0, 19.1, 1589.0, 60.8, 1693.4, 40.5, 0, yes, 1.3, equivalent
    "gt_ttx", "8,726", 0, "1,094", 70, 1352.6, 64.8, 1610.6, 19.6, 1580.2, 61.6, 1686.0, 35.7, 0, yes, 0.6, equivalent
