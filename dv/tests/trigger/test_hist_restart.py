@@ -180,6 +180,19 @@ def restart_setup():
     return int(os.environ["HIST_RESTART_OFFSET"]), bool(int(os.environ["HIST_AUTO_ALIGN"]))
 
 
+async def lagged_links(env, rng, capture_phase):
+    """Links with random lags, the first at the largest, configured with delays that align them, and
+    their configuration."""
+    lags = [rng.randint(0, MAX_LAG) for _ in range(NUM_LINKS)]
+    lags[0] = MAX_LAG
+    links = [LinkSetup(lag, rng.randint(0, 7)) for lag in lags]
+    config = TriggerConfig(orbit_len=ORBIT, capture_phase=capture_phase, bx_offset=MAX_LAG + FRONT_END,
+                           delays=delays_for(links), taps=(0, 1, 1, 0, 0, 0), srp_low=(500,) * NUM_LINKS,
+                           srp_high=(5000,) * NUM_LINKS)
+    await configure(env, config, DirectConfig())
+    return lags, links, config
+
+
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def restart_during_pass(dut):
     """CMD.HIST_START while a one-orbit run scans its pass across BC0, completing HIST_RESTART_OFFSET
@@ -194,13 +207,7 @@ async def restart_during_pass(dut):
     env = TriggerEnv(dut)
     await env.reset()
 
-    lags = [rng.randint(0, MAX_LAG) for _ in range(NUM_LINKS)]
-    lags[0] = MAX_LAG
-    links = [LinkSetup(lag, rng.randint(0, 7)) for lag in lags]
-    config = TriggerConfig(orbit_len=ORBIT, capture_phase=CAPTURE_PHASE, bx_offset=MAX_LAG + FRONT_END,
-                           delays=delays_for(links), taps=(0, 1, 1, 0, 0, 0), srp_low=(500,) * NUM_LINKS,
-                           srp_high=(5000,) * NUM_LINKS)
-    await configure(env, config, DirectConfig())
+    lags, links, config = await lagged_links(env, rng, CAPTURE_PHASE)
     await env.write_all(direct_writes(DirectConfig(hist_auto_align=auto_align, hist_orbits=1,
                                                    hist_window_start=WINDOW_START, hist_gap_len=8,
                                                    hist_near_empty=0, hist_occ_level=16)))
@@ -356,13 +363,7 @@ async def first_command_near_bc0(dut):
     env = TriggerEnv(dut)
     await env.reset()
 
-    lags = [rng.randint(0, MAX_LAG) for _ in range(NUM_LINKS)]
-    lags[0] = MAX_LAG
-    links = [LinkSetup(lag, rng.randint(0, 7)) for lag in lags]
-    config = TriggerConfig(orbit_len=ORBIT, capture_phase=START_CAPTURE_PHASE, bx_offset=MAX_LAG + FRONT_END,
-                           delays=delays_for(links), taps=(0, 1, 1, 0, 0, 0), srp_low=(500,) * NUM_LINKS,
-                           srp_high=(5000,) * NUM_LINKS)
-    await configure(env, config, DirectConfig())
+    lags, links, config = await lagged_links(env, rng, START_CAPTURE_PHASE)
     await env.write_all(direct_writes(DirectConfig(hist_orbits=1, hist_window_start=0,
                                                    hist_gap_len=START_GAP_LEN, hist_near_empty=0,
                                                    hist_occ_level=16)))
