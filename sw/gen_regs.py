@@ -65,9 +65,17 @@ def field_reset(field, index, width):
     return reset
 
 
+FIELD_KEYS = {"name", "bits", "doc", "reset", "_count"}
+REGISTER_KEYS = {"name", "offset", "access", "shadow", "ram", "apply", "count", "stride", "doc", "fields"}
+
+
 class Field:
     def __init__(self, raw, register):
         self.name = raw["name"]
+        # an unquoted text with a comma in a flow mapping leaves a key of its own
+        unknown = set(raw) - FIELD_KEYS
+        if unknown:
+            raise MapError(f"{register}.{self.name}: unknown keys {sorted(unknown)}")
         high, _, low = str(raw["bits"]).partition(":")
         self.high = int(high)
         self.low = int(low) if low else self.high
@@ -91,6 +99,9 @@ class Field:
 class Register:
     def __init__(self, raw):
         self.name = raw["name"]
+        unknown = set(raw) - REGISTER_KEYS
+        if unknown:
+            raise MapError(f"{self.name}: unknown keys {sorted(unknown)}")
         self.offset = raw["offset"]
         self.access = raw["access"]
         self.shadow = bool(raw.get("shadow", False))
