@@ -23,7 +23,7 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 
 ## Release status
 
-Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then every item of the later work has been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. The local-DAQ port brought the unit `gt_ldq`, four top-level ports `ldq_axis_*` and the `LDQ_*` registers. It copies selected fragments from the main port into a buffer of its own and sends them as 32-bit words, and it never holds the main port. With `LDQ_CFG.ENABLE` clear, its reset value, the main stream, the throttle and every other output are as before, and `ldq_axis_tvalid` stays low. Lint now also checks every RTL file against the formatter. Three faults of the calibration landing have been fixed in the same tree: the calibration crossing now reaches `gt_l1b` from registers of `gt_cal`, the next descriptor shows in the cycle after a pop so that two-beat fragments leave every two cycles, and auto-align applies its delays at the BC0 that follows the run for a window that ends at the last bunch of the orbit. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. A later review fixed four more items. The macro models and the flop form of the RAM wrapper now give read data only in the cycle after the read, as the platform's macros promise, and the L1A FIFO read-ahead of `gt_l1b` and the reader of `gt_ldq`, which had kept data at the RAM output, now take it into registers of their own in that cycle. `gt_ldq` reads the type, length and calibration bit of a header from one header structure in `gt_pkg`. Auto-align no longer shows its delays in `HIST_STATUS.APPLIED` and the active copies before they act, at a window ending at bunch 0 with `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, and the specification no longer restricts that setting. The specification states what `HEADER_MISMATCH` counts at a resync strobe, and the model follows it and the `REJECT_COUNT` rule without a margin. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
+Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then every item of the later work has been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. The local-DAQ port brought the unit `gt_ldq`, four top-level ports `ldq_axis_*` and the `LDQ_*` registers. It copies selected fragments from the main port into a buffer of its own and sends them as 32-bit words, and it never holds the main port. With `LDQ_CFG.ENABLE` clear, its reset value, the main stream, the throttle and every other output are as before, and `ldq_axis_tvalid` stays low. Lint now also checks every RTL file against the formatter. Three faults of the calibration landing have been fixed in the same tree: the calibration crossing now reaches `gt_l1b` from registers of `gt_cal`, the next descriptor shows in the cycle after a pop so that two-beat fragments leave every two cycles, and auto-align applies its delays at the BC0 that follows the run for a window that ends at the last bunch of the orbit. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. A later review fixed four more items. The macro models and the flop form of the RAM wrapper now give read data only in the cycle after the read, as the platform's macros promise, and the L1A FIFO read-ahead of `gt_l1b` and the reader of `gt_ldq`, which had kept data at the RAM output, now take it into registers of their own in that cycle. `gt_ldq` reads the type, length and calibration bit of a header from one header structure in `gt_pkg`. Auto-align no longer shows its delays in `HIST_STATUS.APPLIED` and the active copies before they act, at a window ending at bunch 0 with `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, and the specification no longer restricts that setting. The specification states what `HEADER_MISMATCH` counts at a resync strobe, and the model follows it and the `REJECT_COUNT` rule without a margin. A review of the whole released block fixed three more items. A resync strobe at phase 2 at the ports now cuts the crossing short for the calibration sequencer, as one at phase 1 did, so it fires nothing there and the crossing does not begin an orbit of the schedule (`calibration_cases_cut_*`). `CMD.HIST_START` during a run now abandons the run at the command, so a pass that ends before the restart no longer sets `DONE` or stages delays (`trigger_hist_restart_*`). The release of reset is now timed: a unit layout times its `rst_n`, the synchronized reset, like any other input, fails on negative recovery or removal slack at either corner, and meets removal with buffers at the root of its reset net, and `make synth` times recovery and removal of the full-size netlist. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
 
 ## Features
 
@@ -65,19 +65,19 @@ make regs       # regenerate the register package, C header and register manual
 
 CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and then runs `make coverage`, `make test`, `make formal`, `make mutants`, `make mutant-proofs`, and `make lint` followed by `make elab`, all at once. Every job of these stages (a test run, a Verilator build, a proof, a mutant row, or lint and elab together) holds one slot of a pool with one slot per processor, and each stage starts its longest jobs first by the measured times in `dv/times.tsv` ([dv/README.rst](dv/README.rst)). The machine thus stays busy to the end without running more jobs than it has processors, and a 2-core machine runs the same jobs two at a time. Each stage's output is printed once all have ended, followed by its exit status, wall time and counts, and the last line, `N passed, N failed`, adds up the tests of every stage: cocotb tests on the simulator and under Verilator, mutant rows, mutant proofs and formal proofs, with lint, elab and the coverage report as one check each. A stage that fails fails the run.
 
-The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of commit 46e87ad, on the 8-core machine with 23 GB and nothing else running (load average 1.1 at the start, 13 to 15 from the run's own jobs). The commits after it fold a step of the local-DAQ reader test, whose two entries (`readout_ldq_reader_*`, four runs) were run again and pass, and give these figures here. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
+The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of commit 0575119, on the 8-core machine with 23 GB (load average 1.2 at the start, 11 to 15 from the run's own jobs, with the gate-level run `gls_short` beside it for its first ten minutes). The commits after it change the register generator, which CI does not run and which gives the same files, and give these figures here. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
 
 | Stage | Jobs | Wall time | Processor time | Longest job |
 |---|---|---|---|---|
-| `make coverage` | 230 runs, 39 Verilator builds, report | 24.2 min | 58.7 min | build of `gt_top`, 5.8 min |
-| `make test` | 232 runs (675 cocotb tests) | 24.0 min | 94.7 min | `readout_throughput_timing`, 3.0 min |
-| `make mutants` | 91 rows | 18.9 min | 18.5 min | m64, 77 s |
-| `make formal` | 30 proofs and cover runs | 8.8 min | 9.3 min | `evb_slots_cover`, 133 s |
-| `make mutant-proofs` | 11 proofs | 5.5 min | | m80, 114 s |
-| `make lint`, then `make elab` | 33 builds each | 90 s, 3 s | | |
-| whole run, after the installs | | 24.2 min | | |
+| `make coverage` | 246 runs, 39 Verilator builds, report | 25.9 min | 59.7 min | build of `gt_top`, 6.1 min |
+| `make test` | 248 runs (709 cocotb tests) | 25.8 min | 96.2 min | `readout_throughput_timing`, 3.1 min |
+| `make mutants` | 95 rows | 21.0 min | 19.6 min | m64, 85 s |
+| `make formal` | 30 proofs and cover runs | 8.3 min | 8.3 min | `evb_slots_cover`, 120 s |
+| `make mutant-proofs` | 11 proofs | 5.8 min | | m80, 141 s |
+| `make lint`, then `make elab` | 33 builds each | 77 s, 5 s | | |
+| whole run, after the installs | | 25.9 min | | |
 
-A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1478 passed, 0 failed` in 24.2 minutes, within the aim of half an hour. An earlier clean-clone run of this tree's RTL and tests (commit 5d7b383), on the same machine shared with three long throughput runs and two test runs of other work at a load average of 12 to 18, passed with the same counts in 40.8 minutes. A 2-core machine has not been timed. It runs the same jobs two at a time, about 180 minutes of processor time in all, so it needs about an hour and a half, within CI's limit of two hours only while its cores are not shared.
+A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1550 passed, 0 failed` in 25.9 minutes, within the aim of half an hour. A 2-core machine has not been timed. It runs the same jobs two at a time, about 190 minutes of processor time in all, so it needs about an hour and a half, within CI's limit only while its cores are not shared.
 
 Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -97,24 +97,19 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | stress case with timing suppression, minimal threshold 0 | reported beside the target | READY throughout, high-water mark 183 beats, mean fragment 94.8 beats | same |
 | suppression off with timing on | BUSY asserts, no fragment lost | BUSY reached, 269 of 493 L1As empty, none lost, every fragment bit-exact | same |
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
-| mutants | every row killed or proved equivalent, at most two waived | 91 live rows of 100, the 8 latest drawn from the lines changed for the RAM read data and the auto-align apply: 80 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 9 rows left the table because their lines are gone (m78 and m92 went with the rewritten L1A FIFO read-ahead and local-DAQ prefetch) | `make mutants`, `make mutant-proofs` |
+| mutants | every row killed or proved equivalent, at most two waived | 95 live rows of 104, the 4 latest drawn from the lines changed for the resync cut of the calibration decision and the abandoned histogram run: 84 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 9 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, in 47 s, 83 s, 39 s and 52 s on the local-DAQ tree at a load average of 15 to 28, the second after a first run past 300 s at that load; the models and the protocol did not change since, and they were not run on this tree | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; the longest is the cover run of `evb_slots` (132.6 s) and the longest proof `l1b_classes` (60.9 s), in the CI run above | `make formal` |
-| cells and area, full size | (reported) | 1,189,953 cells (252,630 registers), 306,992 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the L1A FIFO entry of 858 bits still in its four macros and the local-DAQ buffer in two; largest array in flops 3,520 bits; `gt_l1b` alone 82,114 cells after layout with its second read-ahead register of 858 bits, and `gt_ldq` 12,488 with its 256-bit next-pair register (9,052 cells and 2,176 registers in its own synthesis before it); `gt_met` alone 15,593 cells and 2,350 registers with its 16 shared multipliers (39,955 cells and 5,285 registers in the parallel form with 64); 1,194,718 cells and 251,521 registers before the fixes of this tree | `make synth` on the RTL of commit e16898a, unchanged since, and for single units the layouts below |
-| setup slack, slow corner, 384 MHz | no negative slack | +346.6 ps by the synthesis estimate of wires and clock tree, built with 550 ps held back for the layout, at the tag register of the histogram in `gt_bxa`, fed by the registered timing settings; +759.7 ps by static timing with ideal clocks (+385.5 ps and +757.8 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
-| hold slack, fast corner, before the clock tree | reported | -19.1 ps (ideal clocks, no hold buffers, repaired by the layout; -19.5 ps before the fixes of this tree) | `make synth` on the RTL of commit e16898a |
-| equivalence, synthesized netlist against the RTL | proved | equivalent on the RTL of commit e16898a, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in 8 minutes, started with 22 GB free on an otherwise idle machine; a first start on the same netlist beside test and simulation jobs was stopped after 22 minutes without an answer and is not counted as a pass | `make equiv` |
-| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of the RTL of commit e16898a (`make synth` above), with the macro models that give read data only in the cycle after the read: every control output, the local-DAQ valid and last included, known in reset and in the 200 cycles after it (`gls_reset`, 140 s) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model, and every one copied to the local port with every kind selected and checked against the main port and the local-DAQ model, 20 minutes) pass, one after another beside layout and test jobs; `gls_trigger` passed on the local-DAQ tree's netlist and was not run again, because the trigger path did not change; `gls_readout` was not run | `make gls ONLY=gls_reset,gls_short` |
-| unit layouts at 384 MHz, WC and BC, release 1.0 | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 11 unit tops on one commit: every net routed, no router DRC violation, setup and hold met at both corners (worst setup +287.8 ps at WC in `gt_bxa`, worst hold +3.7 ps at BC in `gt_l1b`) and every routed netlist proved equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| unit layouts of the calibration RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 13 unit tops pass on the RTL of commit b099ca2, `gt_l1b` with the hold repair of commit 1634181 (worst setup +358.3 ps at WC in `gt_bxa`, worst hold +2.8 ps at BC in `gt_csr`); in the first attempt `gt_l1b` missed hold at WC by 13.4 ps into the registered descriptor; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| unit layouts of the transverse-energy RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 14 unit tops pass on the RTL of commit 4258151, `gt_met` included (24,771 cells, +716.6 ps setup at WC, +19.0 ps hold at BC); worst setup +332.0 ps at WC in `gt_bxa`, worst hold +5.1 ps at BC in `gt_csr`; in the first attempt global routing of `gt_evb` stopped on congestion at 65 percent utilization, and at 60 percent it passes; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| unit layouts of the local-DAQ RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | `gt_ldq` (11,501 cells with its two macros, +991.7 ps setup at WC, +19.3 ps hold at BC) and `gt_csr` (188,250 cells, +582.9 ps setup at WC, +5.1 ps hold at BC) pass on the RTL of commit 0dd34a0 in their second attempt, with the 35 percent maximum delay of the main-stream taps of commit 5f6c3aa; in the first attempt both passed their own checks and the port check failed at the tap; `gt_evb`, `gt_l1b` and `gt_tpg`, laid out again for the port check, came out exactly as in the transverse-energy set; the other ten units were not laid out again, because their RTL changed only in formatting; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr-unit PNR_UNIT=ldq`, and likewise `csr`, `evb`, `l1b` and `tpg` |
-| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes | 33 of 33 connections on the layouts above, now with the calibration crossing from registers of `gt_cal` (latest at 236.1 ps at WC), the sums of `gt_met` and the slot broadcast into `gt_evb`; the descriptor with its read-ahead reaches `gt_evb` at 718.0 ps of 781.2 ps at WC; only the meta word and the read grant of `gt_rin` keep 52 percent of the period | `make pnr` (`pnr/ports.py`) |
-| local-DAQ connections and the new layout of `gt_csr` against the receivers' port delays | every connection within the delays its receiver assumes, the local-DAQ chip port within the block's port delays | 15 of 15 connections on the layouts of the local-DAQ RTL: the main stream of `gt_evb` into `gt_ldq` and into the spy buffer of `gt_csr` (latest at 817.3 ps of 911.4 ps at WC, which failed against 781.2 ps in the first attempt), the settings and write strobe of `gt_csr` into `gt_ldq`, the fill and pulses of `gt_ldq` into `gt_csr`, and the outputs of the new `gt_csr` into `gt_evb`, `gt_l1b` and `gt_tpg` (least margins 55.1 ps early at BC and 64.6 ps late at WC, both on `csr_tpg_cfg`); the local-DAQ chip outputs at 402.6 ps at the latest of 1772.8 ps at WC; the other connections of the row above were not followed again | `make pnr-ports PNR_UNITS="ldq csr evb l1b tpg"` with `PORTS_RECEIVERS="ldq csr evb.csr_readout_cfg l1b.csr_readout_cfg l1b.csr_inject tpg.csr_tpg_cfg"` |
-| unit layouts of the RAM read-data RTL | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | all 15 unit tops pass in their first attempt, `gt_l1b` on the RTL of commit e16898a, `gt_bxa` on that of c84df1b and the other thirteen on that of ce6ad5d, whose unit RTL is that of this tree: worst setup +197.9 ps at WC in `gt_l1b` (+409.8 ps in the transverse-energy set), worst hold +5.1 ps at BC in `gt_csr`; `gt_l1b` 82,114 cells, `gt_ldq` 12,488; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr-unit PNR_UNIT=<unit>` for each unit |
-| outputs of the sending units against the receivers' port delays, this tree | every connection within the delays its receiver assumes, the local-DAQ chip port within the block's port delays | 44 of 44 connections on the fifteen layouts above; the descriptor of `gt_l1b` with its new read-ahead reaches `gt_evb` at 664.5 ps of 781.2 ps at WC; least margins 8.6 ps early at BC on `rin_evb_rd_data` and 64.6 ps late at WC on `csr_tpg_cfg`; the local-DAQ chip outputs at 319.5 ps at the latest of 1772.8 ps at WC | `make pnr-ports PNR_UNITS="tcd lrx tet ttx rin srp clu cal l1b csr evb bxa tpg met ldq"` |
-| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines (4,487 of 4,511) and 98.9% of branches (1,660 of 1,678) overall; `gt_l1b` 100% and 98.7%, `gt_ldq` 100% and 100%; every unit at least 90.8% of lines (`common`) and 95.7% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`) | `make coverage` |
-| cover points of the test plan | every point hit | 220 of 220 hit, among them those of the L1A FIFO behind a held output, the local-DAQ reader's next-pair register and the spy buffer read in traffic | `make coverage` |
+| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; `cal_pulse` states that no test pulse follows a decision cut short by a resync strobe; the longest is the cover run of `evb_slots` (120.2 s), in the CI run above | `make formal` |
+| cells and area, full size | (reported) | 1,195,444 cells (252,630 registers), 307,575 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the L1A FIFO entry of 858 bits in its four macros and the local-DAQ buffer in two; largest array in flops 3,520 bits | `make synth` |
+| setup slack, slow corner, 384 MHz | no negative slack | +562.6 ps by the synthesis estimate of wires and clock tree, built with 650 ps held back for the layout (`SYN_TOP_MARGIN`), at the product registers of `gt_met`; +940.0 ps by static timing with ideal clocks. With 550 ps held back the estimate was -40.3 ps at the isolation product of `gt_clu`, behind a setting register that fans out to every multiplier (static timing +473.4 ps), while the unit's own layout meets setup by 685.2 ps | `make synth` |
+| hold slack, fast corner, before the clock tree | reported | -19.6 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
+| recovery and removal, before the reset tree | no negative recovery slack; removal reported | recovery +2,484.6 ps at the slow corner and +2,518.9 ps at the fast one, removal +18.7 ps and -3.5 ps, with the 88,043 asynchronous clears of the synchronized reset on an ideal net from the synchronizer, as the clock is ideal; the layout builds the tree and times both | `make synth` |
+| equivalence, synthesized netlist against the RTL | proved | equivalent, full size in one job (mode replace, pulse rule off as `tools/README.rst` says), in about 9 minutes with nothing else on the machine | `make equiv` |
+| gate-level netlist from X | every control output known after reset; one short trigger and one short readout test pass | on the netlist of `make synth` above, with the macro models that give read data only in the cycle after the read: every control output, the local-DAQ valid and last included, known in reset and in the 200 cycles after it (`gls_reset`, 278 s) and `gls_short` (five L1As through every builder with selective suppression, force masks, 25% backpressure on both ports and one filter reject, every fragment against the model, and every one copied to the local port and checked against the main port and the local-DAQ model, 18 minutes) pass, one after the other, beside the CI run; `gls_trigger` passed on the local-DAQ tree's netlist and was not run again, and `gls_readout` was not run | `make gls ONLY=gls_reset,gls_short` |
+| unit layouts at 384 MHz, WC and BC | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | all 15 unit tops pass on the RTL, SDC and configuration of this tree, with the synchronized reset timed like every other input: worst setup +188.9 ps at WC in `gt_l1b`, worst hold +8.0 ps at BC in `gt_srp`, worst recovery +421.2 ps at WC in `gt_tpg`, worst removal +33.4 ps at BC in `gt_lrx`; in the first attempt every unit but `gt_cal` missed removal (by up to 275.3 ps in `gt_tpg`), and buffers at the root of the reset net after the clock tree mend it; `gt_evb` (at 55 and 60 percent utilization) and `gt_met` needed a second attempt with the settings of `pnr/config.mk`; every routed netlist equal to its RTL (table in [doc/layout.rst](doc/layout.rst)) | `make pnr-unit PNR_UNIT=<unit>` for each unit |
+| outputs of the sending units against the receivers' port delays | every connection within the delays its receiver assumes, the local-DAQ chip port within the block's port delays | 44 of 44 connections on the fifteen layouts above; least margins 8.4 ps early at BC on `rin_evb_rd_data` and 18.1 ps late at WC on `csr_readout_cfg`; the descriptor of `gt_l1b` and the main-stream taps within their delays; the local-DAQ chip outputs at 322.2 ps at the latest of 1772.8 ps at WC; `rst_n` is not followed, because its sender, the synchronizer of `gt_top`, has no layout of its own | `make pnr-ports` |
+| line and branch coverage of the RTL | 90% of lines and of branches in every unit and overall | 99.5% of lines (4,487 of 4,511) and 98.9% of branches (1,660 of 1,678) overall; `gt_cal` 100% and 100%, `gt_bxa` 99.0% and 96.8%; every unit at least 90.8% of lines (`common`) and 95.7% of branches (`common`), the rest at least 99.0% and 96.8% (`gt_bxa`), in the CI run above | `make coverage` |
+| cover points of the test plan | every point hit | 224 of 224 hit, among them a calibration decision cut short by a resync strobe in the port register, a pending crossing decided in such a crossing, and a histogram run and its end stage abandoned at `CMD.HIST_START`, in the CI run above | `make coverage` |
 | first correct fragment after resync | within 64 crossings | last beat of event 0 at 34.5 crossings, starting from FULL with an L1A in the resync crossing, with the 71 flushed fragments ahead of it leaving one every two cycles (47.1 crossings in the previous tree, whose registered descriptor showed the next one two cycles after a pop) | `make test ONLY=readout_resync` |
 | two-beat fragments back to back, no backpressure | one every two cycles | flushed fragments at a resync and queued empty fragments under BUSY leave exactly two cycles apart (65 of 65 and 52 of 52 pairs), every fragment against the model | `make test ONLY='readout_back_to_back_*'` |
 | throughput with the transverse-energy sums on, the target traffic and the unsuppressed case | the same throttle, high-water mark and losses as with them off | the same figures in both halves of each run: READY throughout with a high-water mark of 79 beats (507 L1As), and BUSY reached with 278 of 504 L1As empty and none lost; every fragment with status bit 13 | `READOUT_LONG=1 make test ONLY='readout_throughput_long_met_*'` |
@@ -125,11 +120,11 @@ All twelve long throughput runs were repeated on the RTL of this tree and gave t
 
 ## Known issues
 
-- `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not rerun on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
-- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run. The worst BC hold slacks left are small (5.1 ps in `gt_csr`, 7.2 ps in `gt_srp`, 8.6 ps in `gt_rin`). The port check on this tree's fifteen layouts follows 44 connections between units and the local-DAQ chip port.
+- `gls_readout`, the readout test `suppression_selective` on the synthesized netlist, still runs out the two hours of its test table entry before its comparison with the model (three runs on the cluster finder netlist, whose last 1,238 output beats were identical, cycle for cycle, to those of the passing RTL run). It is marked as a known issue in `dv/tests/gls/table.py` and was not run on the current netlist. The readout verdict of `make gls` comes from `gls_short`, which passes.
+- The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run, so the synchronized reset is timed in each unit from the block's port delays (50 ps and 30 percent of the period), and its path from the synchronizer of `gt_top` to the units is timed only with an ideal net in `make synth`. The worst BC hold slacks left are small (8.0 ps in `gt_srp`, 8.4 ps in `gt_rin`). The port check on the fifteen layouts follows 44 connections between units and the local-DAQ chip port.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
 - The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks, which took 3.1 s to 17.8 s in the CI run above.
-- Hold at the fast corner is negative before the clock tree (-19.1 ps, `make synth`). It is left to the layout's hold repair.
+- Hold (-19.6 ps) and removal (-3.5 ps) at the fast corner are negative before the clock and reset trees (`make synth`). Both are left to the layout, whose check fails on either.
 - The model places missing and timeout closes at the cycle in which they leave a link, as the specification gives, but normal and error closes do not queue with them, because the specification gives a normal close only as at most 8 cycles after the trailer. It still lets `RL_COUNT_E.LISTED` and `REJECT_COUNT` fall short by the channels listed within 8 cycles and the reject decisions made within 16 cycles before a resync, whose counts the specification does not fix. `readout_overload_reject` asserts that none of its decisions falls in that margin.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
