@@ -65,7 +65,7 @@ make regs       # regenerate the register package, C header and register manual
 
 CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and then runs `make coverage`, `make test`, `make formal`, `make mutants`, `make mutant-proofs`, and `make lint` followed by `make elab`, all at once. Every job of these stages (a test run, a Verilator build, a proof, a mutant row, or lint and elab together) holds one slot of a pool with one slot per processor, and each stage starts its longest jobs first by the measured times in `dv/times.tsv` ([dv/README.rst](dv/README.rst)). The machine thus stays busy to the end without running more jobs than it has processors, and a 2-core machine runs the same jobs two at a time. Each stage's output is printed once all have ended, followed by its exit status, wall time and counts, and the last line, `N passed, N failed`, adds up the tests of every stage: cocotb tests on the simulator and under Verilator, mutant rows, mutant proofs and formal proofs, with lint, elab and the coverage report as one check each. A stage that fails fails the run.
 
-The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of commit 0575119, on the 8-core machine with 23 GB (load average 1.2 at the start, 11 to 15 from the run's own jobs, with the gate-level run `gls_short` beside it for its first ten minutes). The commits after it change the register generator, which CI does not run and which gives the same files, and give these figures here. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
+The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of commit 0575119, on the 8-core machine with 23 GB (load average 1.2 at the start, 11 to 15 from the run's own jobs, with the gate-level run `gls_short` beside it for its first ten minutes). The commits after it make the register generator refuse unknown keys (CI does not run it, and it gives the same files), mend a documentation table and give these figures here. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
 
 | Stage | Jobs | Wall time | Processor time | Longest job |
 |---|---|---|---|---|
