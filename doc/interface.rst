@@ -274,7 +274,7 @@ A link has a bunch mismatch when its record is neither in error nor unlocked and
 Histogram alignment
 ~~~~~~~~~~~~~~~~~~~
 
-A histogram run measures the phase of every link from an orbit gap. It starts on the first BC0 whose strobe comes no earlier than two cycles before the write of ``CMD.HIST_START`` completes, and lasts ``HIST_CFG.ORBITS`` orbits (1 to 255, 0 acts as 1). ``HIST_STATUS.BUSY`` is set from the write until the run ends.
+A histogram run measures the phase of every link from an orbit gap. It starts on the first BC0 whose strobe comes no earlier than two cycles before the write of ``CMD.HIST_START`` completes, and lasts ``HIST_CFG.ORBITS`` orbits (1 to 255, 0 acts as 1). ``HIST_STATUS.BUSY`` is set from the write until the run ends. A run ends nine cycles after the capture that ends it, when ``DONE`` is set and its delays are staged, and a write before then abandons it.
 
 The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count. Pass ``k`` of the run starts at window index 0 in orbit ``O0 + k`` and continues past BC0 when the window crosses it, so a bunch below ``WINDOW_START mod N`` belongs to the pass of the previous orbit. ``DONE`` and ``APPLIED`` clear on every write of ``CMD.HIST_START``. A write during a run abandons that run at the command, and the new run starts at a BC0 as above. ``DONE`` then stays clear and ``BUSY`` set until the new run ends, the phases of the previous run stay readable until then, and the abandoned run stages no delays.
 
