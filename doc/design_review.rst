@@ -534,3 +534,7 @@ The released block was read again as a whole. These cases held for it and were f
      - medium
      - The false path applies to the chip port of ``gt_top`` alone. The sign-off report gives recovery and removal at both corners and the check fails on negative slack or on no timed reset path. Buffers at the root of the reset net after the clock tree meet removal. ``make synth`` times both checks with the reset net ideal, like the clock.
      - ``make pnr`` (``pnr/check.py``), ``make synth`` (``syn/report.py``)
+   * - The specification gave no cycle at which a histogram run ends after its last capture, so ``CMD.HIST_START`` written up to eight cycles later could abandon the run or follow it, and the model ended the run at that capture. Read literally, it also set ``APPLIED`` at the BC0 after such a command for the delays of the run before it, so ``DONE`` and ``APPLIED`` could read set for a run whose delays were not yet applied.
+     - low
+     - The specification gives the end of a run as nine cycles after its last capture and sets ``APPLIED`` after a command only for the delays of a later run, as the design does. The model follows both.
+     - ``trigger_hist_restart_end*``

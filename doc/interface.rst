@@ -276,7 +276,7 @@ Histogram alignment
 
 A histogram run measures the phase of every link from an orbit gap. It starts on the first BC0 whose strobe comes no earlier than two cycles before the write of ``CMD.HIST_START`` completes, and lasts ``HIST_CFG.ORBITS`` orbits (1 to 255, 0 acts as 1). ``HIST_STATUS.BUSY`` is set from the write until the run ends. A run ends nine cycles after the capture that ends it, when ``DONE`` is set and its delays are staged, and a write before then abandons it.
 
-The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count. Pass ``k`` of the run starts at window index 0 in orbit ``O0 + k`` and continues past BC0 when the window crosses it, so a bunch below ``WINDOW_START mod N`` belongs to the pass of the previous orbit. ``DONE`` and ``APPLIED`` clear on every write of ``CMD.HIST_START``. A write during a run abandons that run at the command, and the new run starts at a BC0 as above. ``DONE`` then stays clear and ``BUSY`` set until the new run ends, the phases of the previous run stay readable until then, and the abandoned run stages no delays.
+The window has ``W = min(256, N)`` positions. The window index of a capture is ``i = (bunch(X) - HIST_CFG.WINDOW_START) mod N``, and the capture is inside the window when ``i < W``. A link's captured record (before its delay) is occupied when any of its strips exceeds ``HIST_GAP.OCC_LEVEL`` and the record is neither in error nor unlocked. For every capture inside the window, every link's count at index ``i`` is updated. In the first orbit of the run the count is set to 0 or 1. In later orbits one is added if occupied, saturating at 255. The run counts orbits from its starting BC0 by the orbit count. Pass ``k`` of the run starts at window index 0 in orbit ``O0 + k`` and continues past BC0 when the window crosses it, so a bunch below ``WINDOW_START mod N`` belongs to the pass of the previous orbit. ``DONE`` and ``APPLIED`` clear on every write of ``CMD.HIST_START``, and ``APPLIED`` is then set only for the delays of a later run. Delays that a run staged before the write stay staged, and the next BC0 applies them as any staged word. A write during a run abandons that run at the command, and the new run starts at a BC0 as above. ``DONE`` then stays clear and ``BUSY`` set until the new run ends, the phases of the previous run stay readable until then, and the abandoned run stages no delays.
 
 During the last orbit of the run each link has a gap detector that sees its updated counts in window order. A position is near empty when its count is at most ``HIST_GAP.NEAR_EMPTY``. The link's phase is the first window index ``i`` at which a position that is not near empty follows at least ``HIST_GAP.GAP_LEN`` consecutive near-empty positions, all within this orbit's window pass. A link with no such index has no gap and sets its bit in ``HIST_NO_GAP``. Phases are readable in ``HIST_PHASE0`` to ``HIST_PHASE7`` once ``HIST_STATUS.DONE`` is set, which also raises ``IRQ_STATUS.HIST_DONE``.
 
