@@ -162,7 +162,8 @@ Trigger links and alignment
      - ``bxa_hist``, ``calibration_cases_hist_mask_on``
    * - ``CMD.HIST_START`` during a histogram run, which abandons it
      - ``gt_bxa_cov.c_hist_run_abandoned``
-     - ``bxa_hist`` (``restart_in_last_pass``), ``trigger_hist_restart_*``
+     - ``bxa_hist`` (``restart_in_last_pass``), ``trigger_hist_restart_before_*``,
+       ``trigger_hist_restart_after*``, ``trigger_hist_restart_end1_align1``
    * - ``CMD.HIST_START`` while the end of a run is in the pipeline, up to the cycle before ``DONE``
      - ``gt_bxa_cov.c_hist_end_abandoned``
      - ``bxa_hist`` (``restart_in_last_pass``)
@@ -189,7 +190,11 @@ Trigger links and alignment
    * - ``CMD.HIST_START`` during a pass across BC0, before that BC0 and 2, 14 and 27 cycles after its
        strobe, with and without auto-align
      - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
-     - ``trigger_hist_restart_*``
+     - ``trigger_hist_restart_before_*``, ``trigger_hist_restart_after*``
+   * - ``CMD.HIST_START`` 1, 8, 9 and 10 cycles after the last capture of a run with auto-align, and 8
+       and 9 cycles after it without
+     - ``gt_bxa_cov.c_hist_window_across_bc0``, ``gt_bxa_cov.c_hist_run_end``
+     - ``trigger_hist_restart_end*``
    * - a first ``CMD.HIST_START`` with no run in progress completing 0, 1, 2 and 3 cycles after a BC0
        strobe, with the capture in the strobe cycle and a window from bunch 0
      - ``gt_bxa_cov.c_hist_run_end``
@@ -212,20 +217,35 @@ of that orbit must hold the new delays, and the model must give the BC0-tagged a
 that BC0 as the first with them. With ``BX_OFFSET`` 0 the same hold for the next BC0, and the words
 read in the middle of the orbit before it must hold the old delays.
 
-The ``trigger_hist_restart_*`` tests use a 64-crossing orbit, ``CAPTURE_PHASE`` 3 and one-orbit runs
-with ``WINDOW_START`` 56, so every pass crosses a BC0. Every link ends its gap at a bunch drawn afresh
-for every orbit, and in every orbit another link has no gap and another ends it too early for an
-auto-align delay, so no two runs give the same phases, ``HIST_NO_GAP``, ``HIST_OUT_OF_RANGE`` or
-delays. A first run ends, the interrupt is cleared and a second run starts, and a third command lands
-during the second run's pass, 27 cycles before the BC0 that the pass crosses or 2, 14 or 27 cycles
-after its strobe. ``HIST_STATUS`` is read in every crossing and one other histogram, interrupt, status
-or ``LINK_DELAY`` register after it. ``BUSY`` and ``DONE`` must never read set together, ``BUSY`` must
-stay set and ``DONE`` and ``APPLIED`` clear from the second command until the model's restarted run
-ends, and until then the phases, ``HIST_NO_GAP``, ``HIST_OUT_OF_RANGE``, the staging and active
-``LINK_DELAY`` words and ``IRQ_STATUS.HIST_DONE`` must hold what the first run left. Every phase word
-must be read after the abandoned run would have ended. After the restarted run the results must be the
-model's, and every lane word is compared with the model. The test also runs the model without the third
-command and requires the abandoned run's results and delays to differ from the first run's.
+The ``trigger_hist_restart_before_*`` and ``trigger_hist_restart_after*`` tests use a 64-crossing
+orbit, ``CAPTURE_PHASE`` 3 and one-orbit runs with ``WINDOW_START`` 56, so every pass crosses a BC0.
+Every link ends its gap at a bunch drawn afresh for every orbit, and in every orbit another link has no
+gap and another ends it too early for an auto-align delay, so no two runs give the same phases,
+``HIST_NO_GAP``, ``HIST_OUT_OF_RANGE`` or delays. A first run ends, the interrupt is cleared and a
+second run starts, and a third command lands during the second run's pass, 27 cycles before the BC0
+that the pass crosses or 2, 14 or 27 cycles after its strobe. ``HIST_STATUS`` is read in every crossing
+and one other histogram, interrupt, status or ``LINK_DELAY`` register after it. ``BUSY`` and ``DONE``
+must never read set together, ``BUSY`` must stay set and ``DONE`` and ``APPLIED`` clear from the second
+command until the model's restarted run ends, and until then the phases, ``HIST_NO_GAP``,
+``HIST_OUT_OF_RANGE``, the staging and active ``LINK_DELAY`` words and ``IRQ_STATUS.HIST_DONE`` must
+hold what the first run left. Every phase word must be read after the abandoned run would have ended.
+After the restarted run the results must be the model's, and every lane word is compared with the
+model. The test also runs the model without the third command and requires the abandoned run's results
+and delays to differ from the first run's.
+
+The ``trigger_hist_restart_end*`` tests run the same traffic and the first two runs, and the third
+command completes 1, 8, 9 or 10 cycles after the last capture of the second run. That capture is found
+from the timing before any access is made, and the model's run must end with it. Up to 8 cycles the
+command abandons the run, so the model must log the abandon and give two results, ``BUSY`` must stay set
+and ``DONE`` and ``APPLIED`` clear until the next run ends, and until then the phases, ``HIST_NO_GAP``,
+``HIST_OUT_OF_RANGE`` and the staging and active ``LINK_DELAY`` words must hold what the first run left,
+with ``IRQ_STATUS.HIST_DONE`` clear. From 9 cycles the run has ended, so the model must give three
+results, and after the command the results must be the second run's and ``HIST_DONE`` set. With
+auto-align its delays must then read in the staging copies and, from the next BC0, in the active copies,
+while ``APPLIED`` stays clear until the next run ends.
+Reads within two cycles of the end of the run are left to the model comparison, and every result,
+interrupt and delay word must be read between the command and the end of the next run. The second run's
+results and delays must differ from the first run's.
 
 Cluster finder
 --------------

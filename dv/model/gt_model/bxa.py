@@ -8,6 +8,8 @@ HIST_POSITIONS = 256
 COUNT_MAX = 255
 # a command starts its run at a BC0 whose strobe came up to this many cycles before the write completed
 START_LEAD = 2
+# a run ends, sets DONE and stages its delays this many cycles after the capture that ends it
+RUN_END_CYCLES = 9
 
 
 @dataclass
@@ -70,7 +72,8 @@ class Alignment:
 
 @dataclass(frozen=True)
 class RunResult:
-    """What a histogram run that ended leaves readable, and the delays it stages with auto-align."""
+    """What a histogram run that ended leaves readable, and the delays it stages with auto-align. The
+    cycle is that of the capture that ended the run."""
 
     cycle: int
     phases: tuple
@@ -110,6 +113,8 @@ class Histogram:
         self.no_gap = [False] * NUM_LINKS
         self.out_of_range = [False] * NUM_LINKS
         self.result_delays = None
+        self.ending = None
+        self.ends_at = None
         self.finished_at = None
         self.results = []
         self.log = []
@@ -118,10 +123,12 @@ class Histogram:
 
     def start_command(self, cycle):
         """A write of CMD.HIST_START that completes in this cycle, after its BC0 and capture."""
-        # a run in progress is abandoned, and the last run that ended keeps its results
-        if self.active:
+        # a run in progress or not yet ended is abandoned, and the last run that ended keeps its results
+        if self.active or self.ending is not None:
             self.log.append((cycle, "run_abandoned"))
         self.active = False
+        self.ending = None
+        self.ends_at = None
         self.detect = None
         self.pending = True
         self.busy = True
@@ -200,22 +207,36 @@ class Histogram:
         return None
 
     def _finish(self, cycle):
+        """The capture that ends the run, whose results are published RUN_END_CYCLES later."""
         self.active = False
+        phases = self.detect["phase"]
+        out_of_range = [False] * NUM_LINKS
+        delays = self._delays(phases, out_of_range) if self.settings.hist_auto_align else None
+        self.ending = RunResult(cycle, tuple(p if p is not None else 0 for p in phases),
+                                tuple(p is None for p in phases), tuple(out_of_range), delays)
+        self.ends_at = cycle + RUN_END_CYCLES
+        self.log.append((cycle, "last_capture"))
+        return self.ending
+
+    def step(self, cycle):
+        """Let cycles pass up to this one, ahead of its register writes. Returns the run that ends in it."""
+        if self.ending is None or cycle < self.ends_at:
+            return None
+        result = self.ending
+        self.finished_at = self.ends_at
+        self.ending = None
+        self.ends_at = None
         self.busy = False
         self.done = True
-        self.finished_at = cycle
-        self.out_of_range = [False] * NUM_LINKS
-        phases = self.detect["phase"]
-        self.no_gap = [p is None for p in phases]
-        self.phases = [p if p is not None else 0 for p in phases]
-        self.log.append((cycle, "done"))
-        delays = self._delays(phases) if self.settings.hist_auto_align else None
-        self.result_delays = delays
-        self.results.append(RunResult(cycle, tuple(self.phases), tuple(self.no_gap), tuple(self.out_of_range),
-                                      delays))
-        return delays
+        self.phases = list(result.phases)
+        self.no_gap = list(result.no_gap)
+        self.out_of_range = list(result.out_of_range)
+        self.result_delays = result.delays
+        self.results.append(result)
+        self.log.append((self.finished_at, "done"))
+        return result
 
-    def _delays(self, phases):
+    def _delays(self, phases, out_of_range):
         found = [p for p in phases if p is not None]
         if not found:
             return {}
@@ -225,7 +246,7 @@ class Histogram:
             if phase is None:
                 continue
             if latest - phase > 15:
-                self.out_of_range[link] = True
+                out_of_range[link] = True
             else:
                 delays[link] = latest - phase
         return delays

@@ -1,7 +1,7 @@
 from collections import defaultdict
 from dataclasses import dataclass, field
 
-from .bxa import Alignment, Histogram, HistMask, NUM_LINKS
+from .bxa import RUN_END_CYCLES, Alignment, Histogram, HistMask, NUM_LINKS
 from .cluster import find_clusters
 from .config import RegisterFile, trigger_from_words
 from .frames import UNLOCKED_RECORD, OutputFrame, pack_cluster_lane, pack_output_frame
@@ -13,8 +13,6 @@ from .tpg import PrimitiveGenerator, classes, halo_out, total_energy, CLASS_HIGH
 
 CAPTURE_TO_OUTPUT = 30
 RELEASE_TO_ACTIVE = 3
-# auto-align delays reach the staging copies this many cycles after the capture at the ports that ends the run
-DELAY_STAGE_CYCLES = 9
 COUNTER_MAX = 0xFFFF
 HALO_PORTS = ("n", "ne", "e", "se", "s", "sw", "w", "nw")
 
@@ -189,6 +187,11 @@ class TriggerModel:
             fields = reg.decode(data)
             if fields["HIST_START"]:
                 self.histogram.start_command(access.cycle)
+                # a run that has not ended is abandoned and stages nothing, and delays staged
+                # before the command are applied without APPLIED
+                self.delays_staged_at = None
+                self.applied_since_run_end = False
+                self.delays_applied_pending = False
             if fields["COUNTER_CLEAR"]:
                 self.bad_frames = [0] * NUM_LINKS
                 self.lock_losses = [0] * NUM_LINKS
@@ -251,9 +254,12 @@ class TriggerModel:
         self.cut_cycles.append(cycle)
 
     def _cycle(self, cycle, stimulus):
-        # staged ahead of the apply and the register writes of the same cycle
-        if self.delays_staged_at == cycle:
-            self._stage_delays(cycle)
+        # the run ends and stages its delays ahead of the apply and the register writes of the same cycle
+        ended = self.histogram.step(cycle)
+        if ended is not None:
+            self.irq.add("HIST_DONE")
+            if ended.delays is not None:
+                self._stage_delays(cycle)
         self._logic(cycle, stimulus)
         # the active copies load at the end of the cycle after the strobe, before that cycle's writes,
         # unless the shadow hold is set, which leaves every staged word for a later BC0
@@ -347,17 +353,15 @@ class TriggerModel:
         if self.timing_only:
             return
         mask = HistMask.from_fields(REGS["HIST_MASK"].decode(self.regs.active[REGS.address("HIST_MASK")]))
-        delays = self.histogram.capture(cycle, crossing, records, active.orbit_length, mask)
-        if delays is not None:
-            self.run_delays = delays
-            self.delays_staged_at = cycle + DELAY_STAGE_CYCLES
+        ending = self.histogram.capture(cycle, crossing, records, active.orbit_length, mask)
+        if ending is not None and ending.delays is not None:
+            self.run_delays = ending.delays
+            self.delays_staged_at = cycle + RUN_END_CYCLES
             self.applied_since_run_end = False
             self.delays_applied_pending = False
             # with BX_OFFSET 0 an apply in this cycle belongs to this capture, already aligned with the old
             # delays, so it does not count for the run
             self.run_end = (cycle, active.bx_offset)
-        if self.histogram.finished_at == cycle:
-            self.irq.add("HIST_DONE")
 
         bunch = (crossing.bunch - active.bx_offset) % active.orbit_length
         if bunch == self.switch_offset % active.orbit_length:

@@ -33,6 +33,8 @@ def run(mask=HistMask(), pulse_links=(), pulse_bunches=(), settings=SETTINGS, or
             if bunch == 0 and orbit == 0:
                 histogram.bc0(crossing.start, crossing, settings)
             records = [record(bunch, link, pulse_links, pulse_bunches) for link in range(NUM_LINKS)]
+            # let the cycles up to the capture pass, so a run ends nine cycles after its last capture
+            histogram.step(crossing.start + 2)
             histogram.capture(crossing.start + 2, crossing, records, ORBIT, mask)
             xing += 1
     assert histogram.done, "the run did not end"

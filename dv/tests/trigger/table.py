@@ -61,6 +61,15 @@ TESTS += [
                   HIST_AUTO_ALIGN=str(align)))
     for case, offset in HIST_RESTART.items() for align in (0, 1)
 ]
+# CMD.HIST_START 1, 8, 9 and 10 cycles after the last capture of a run, which ends at 9, and 8 and 9 without auto-align
+HIST_RESTART_END = [(1, 1), (8, 1), (9, 1), (10, 1), (8, 0), (9, 0)]
+TESTS += [
+    dict(name=f"trigger_hist_restart_end{offset}_align{align}", toplevel="gt_trigger_tb", filelists=TOP,
+         module="test_hist_restart",
+         env=dict(PYTHONPATH=PYTHONPATH, COCOTB_TEST_FILTER="restart_at_run_end", HIST_END_OFFSET=str(offset),
+                  HIST_AUTO_ALIGN=str(align)))
+    for offset, align in HIST_RESTART_END
+]
 # a first CMD.HIST_START that completes 0 to 3 cycles after a BC0 strobe
 TESTS += [
     dict(name=f"trigger_hist_start_after{offset}", toplevel="gt_trigger_tb", filelists=TOP,

@@ -192,11 +192,12 @@ async def auto_align_run(dut, start, rng, capture_phase=2, bx_offset=LATEST + FR
     applied_at = log["applied"]
     expected = next(c for c, r in polls if r.cycle >= applied_at)
     seen = next((c for c, r in polls if r.read_data & APPLIED), None)
-    run_end = (log["done"] - traffic.first) // XING
+    last_capture = hist.results[-1].cycle
+    run_end = (last_capture - traffic.first) // XING
     switch = next(f for f in model.frames if f.config.delays != config.delays)
     dut._log.info("window start %d, capture phase %d, bunch offset %d: last capture of the run in cycle %d "
                   "(crossing %d, bunch %d), model applies in cycle %d (crossing %d, bunch %d), APPLIED first "
-                  "read in crossing %s", start, capture_phase, bx_offset, log["done"], run_end, run_end % ORBIT,
+                  "read in crossing %s", start, capture_phase, bx_offset, last_capture, run_end, run_end % ORBIT,
                   applied_at, expected, expected % ORBIT, seen)
     dut._log.info("phases %s, delays %s", sorted(set(hist.phases)), hist.result_delays)
     dut._log.info("model: new delays from the aligned crossing of capture %d (tag %d, aligned bunch %d)",
@@ -268,13 +269,14 @@ async def apply_with_done(dut):
     run = await auto_align_run(dut, 1, rng, capture_phase=1, bx_offset=bx_offset, extra_reads=reads)
     traffic, model = run.traffic, run.model
 
-    # the model's outcome: the run ends in the apply cycle and the delays are staged nine cycles later.
+    # the model's outcome: the last capture of the run is in the apply cycle, and the run ends with its
+    # delays staged nine cycles later.
     # With BX_OFFSET 1 that apply counts, so they load with the staging write and act from the BC0-tagged
     # aligned crossing of this BC0. With BX_OFFSET 0 the capture that ends the run is that crossing, so they
     # wait in staging for the next BC0, where APPLIED rises and they act.
     bc0_apply = traffic.first + XING * RUN_END_AT_BC0 + 1
-    run_end = next(c for c, what, *rest in model.histogram.log if what == "done")
-    assert run_end == bc0_apply, f"model run ends in cycle {run_end}, the apply is in cycle {bc0_apply}"
+    run_end = model.histogram.results[-1].cycle
+    assert run_end == bc0_apply, f"model's last capture of the run in cycle {run_end}, the apply is in cycle {bc0_apply}"
     if bx_offset:
         assert run.applied_at == run_end + STAGE_CYCLES, f"model applies in cycle {run.applied_at}"
         assert run.expected == RUN_END_AT_BC0 + 1, f"model APPLIED from crossing {run.expected}"

@@ -5,6 +5,7 @@ from collections import defaultdict
 
 import cocotb
 
+from gt_model.bxa import RUN_END_CYCLES
 from gt_model.config import DirectConfig, TriggerConfig, direct_writes
 from gt_model.regs import ACTIVE_OFFSET, REGS
 from gt_model.stimulus import LinkSetup, captures_of, delays_for, strobe_plan
@@ -36,6 +37,13 @@ SECOND_COMMAND = 210
 RESTART_BC0 = 5 * ORBIT
 CROSSINGS = 8 * ORBIT + 40
 LAST_READ = CROSSINGS - 6
+# the last capture of the second run, at bunch 55 of the orbit after its start
+SECOND_END = RESTART_BC0 + WINDOW_START - 1
+# a command shortly after that capture starts the next run at the BC0 of this crossing
+NEXT_BC0 = 6 * ORBIT
+NEXT_END = NEXT_BC0 + ORBIT + WINDOW_START - 1
+# checks by hand leave out reads this close to the end of a run, where a cycle of read timing decides
+END_MARGIN = 2
 
 POLL_SETUP_PHASE = 3
 EXTRA_SETUP_PHASE = 7
@@ -152,10 +160,10 @@ def phase_bytes(word, index):
     return {4 * index + j: (word >> (8 * j)) & 0xFF for j in range(4)}
 
 
-def plan_accesses(first, restart_offset):
+def plan_accesses(first, restart_setup):
     """(setup cycle, write, address, data, label) of every access from the first crossing on: the
-    commands, the interrupt clear, and in every crossing a poll of HIST_STATUS and one read of
-    EXTRA_READS in turn, less those that would overlap a write."""
+    commands, the last of them set up in cycle restart_setup, the interrupt clear, and in every crossing
+    a poll of HIST_STATUS and one read of EXTRA_READS in turn, less those that would overlap a write."""
     def cycle(crossing, phase):
         return first + XING * crossing + phase
 
@@ -164,7 +172,7 @@ def plan_accesses(first, restart_offset):
         (cycle(FIRST_COMMAND, POLL_SETUP_PHASE), True, REGS.address("CMD"), command, "first"),
         (cycle(IRQ_CLEAR, EXTRA_SETUP_PHASE), True, REGS.address("IRQ_STATUS"), HIST_DONE_IRQ, "irq clear"),
         (cycle(SECOND_COMMAND, POLL_SETUP_PHASE), True, REGS.address("CMD"), command, "second"),
-        (cycle(RESTART_BC0, restart_offset - 2), True, REGS.address("CMD"), command, "restart"),
+        (restart_setup, True, REGS.address("CMD"), command, "restart"),
     ]
     reads = []
     for crossing in range(1, LAST_READ):
@@ -178,6 +186,32 @@ def plan_accesses(first, restart_offset):
 
 def restart_setup():
     return int(os.environ["HIST_RESTART_OFFSET"]), bool(int(os.environ["HIST_AUTO_ALIGN"]))
+
+
+async def issue(env, accesses):
+    """Make the planned accesses, each in its setup cycle, and return them with their labels."""
+    records = []
+    for setup, write, address, data, label in accesses:
+        record = await env.access(write, address, data, setup_cycle=setup)
+        assert record.setup == setup, f"{label} access set up in cycle {record.setup}, planned {setup}"
+        assert not (write and record.error), f"{label} write answered with pslverr"
+        if address in [REGS.address("HIST_PHASE", i) for i in range(8)]:
+            # the phase of a link without a gap is not specified, so phases are compared per link
+            record.check = False
+        records.append((label, record))
+    return records
+
+
+def conclude(dut, traffic, failures):
+    failures["model comparison"] += traffic.failures
+    failures["model comparison"] += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value"
+                                     for a in traffic.reads_unscored]
+    failed = {kind: texts for kind, texts in failures.items() if texts}
+    for kind, texts in failed.items():
+        dut._log.error("%s: %d failures", kind, len(texts))
+        for text in texts[:4]:
+            dut._log.error("  %s", text)
+    assert not failed, "failures: " + ", ".join(f"{kind} {len(texts)}" for kind, texts in failed.items())
 
 
 async def lagged_links(env, rng, capture_phase):
@@ -216,15 +250,7 @@ async def restart_during_pass(dut):
                                   front_end_offset=FRONT_END)
     first = traffic.first
 
-    records = []
-    for setup, write, address, data, label in plan_accesses(first, offset):
-        record = await env.access(write, address, data, setup_cycle=setup)
-        assert record.setup == setup, f"{label} access set up in cycle {record.setup}, planned {setup}"
-        assert not (write and record.error), f"{label} write answered with pslverr"
-        if address in [REGS.address("HIST_PHASE", i) for i in range(8)]:
-            # the phase of a link without a gap is not specified, so phases are compared per link below
-            record.check = False
-        records.append((label, record))
+    records = await issue(env, plan_accesses(first, first + XING * RESTART_BC0 + offset - 2))
     model = await finish(env, traffic, dut._log)
 
     commands = {label: record for label, record in records if record.write}
@@ -336,15 +362,201 @@ async def restart_during_pass(dut):
             failures["delays"].append(f"{name} LINK_DELAY{word} {record.read_data:#010x} in cycle {record.cycle} "
                             f"(crossing {crossing_of(record.cycle)}), the first run's {kept_words[word]:#010x}")
 
-    failures["model comparison"] += traffic.failures
-    failures["model comparison"] += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value"
-                                     for a in traffic.reads_unscored]
-    failed = {kind: texts for kind, texts in failures.items() if texts}
-    for kind, texts in failed.items():
-        dut._log.error("%s: %d failures", kind, len(texts))
-        for text in texts[:4]:
-            dut._log.error("  %s", text)
-    assert not failed, "failures: " + ", ".join(f"{kind} {len(texts)}" for kind, texts in failed.items())
+    conclude(dut, traffic, failures)
+
+
+def end_setup():
+    return int(os.environ["HIST_END_OFFSET"]), bool(int(os.environ["HIST_AUTO_ALIGN"]))
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def restart_at_run_end(dut):
+    """CMD.HIST_START completing HIST_END_OFFSET cycles after the last capture of a one-orbit run. The
+    run ends nine cycles after that capture, so an earlier command abandons it: BUSY stays set, DONE
+    clear, the results and delays of the run before stay and no interrupt is raised until the next run
+    ends. From nine cycles on the run has ended with its results, interrupt and staged delays, and the
+    command starts the next run. HIST_STATUS is polled in every crossing and one other register read
+    after each poll."""
+    offset, auto_align = end_setup()
+    seed = run_seed()
+    rng = seeded(seed, 411 + offset + 100 * auto_align)
+    env = TriggerEnv(dut)
+    await env.reset()
+
+    lags, links, config = await lagged_links(env, rng, CAPTURE_PHASE)
+    await env.write_all(direct_writes(DirectConfig(hist_auto_align=auto_align, hist_orbits=1,
+                                                   hist_window_start=WINDOW_START, hist_gap_len=8,
+                                                   hist_near_empty=0, hist_occ_level=16)))
+    source = OrbitGaps(seed * 19 + offset + 50 * auto_align)
+    planned = {}
+
+    def strobes(first):
+        # the last capture of the second run, found by the model from the timing alone
+        plan = strobe_plan(first, CROSSINGS, ORBIT)
+        probe = Stimulus(env.start, first + XING * CROSSINGS, strobes=plan, resets=env.resets, apb=env.apb_log)
+        planned["end"] = next(c.cycle for c in captures_of(probe) if (c.cycle - first) // XING == SECOND_END)
+        return plan
+
+    traffic = await start_traffic(env, orbit_length=ORBIT, crossings=CROSSINGS, links=links, source=source,
+                                  front_end_offset=FRONT_END, strobes=strobes)
+    first = traffic.first
+    end = planned["end"]
+    records = await issue(env, plan_accesses(first, end + offset - 2))
+    model = await finish(env, traffic, dut._log)
+
+    commands = {label: record for label, record in records if record.write}
+    polls = [record for label, record in records if label == "poll"]
+    extra = [record for label, record in records if label == "extra"]
+    hist = model.histogram
+    restart = commands["restart"].cycle
+    run_end = end + RUN_END_CYCLES
+    abandoned = offset < RUN_END_CYCLES
+    assert restart == end + offset, f"the command completes in cycle {restart}, {restart - end} cycles after " \
+                                    f"the last capture of the run"
+
+    def crossing_of(cycle):
+        return (cycle - first) // XING
+
+    # the second run as it ends without the command, whose last capture must be the planned one
+    unrestarted = copy.copy(traffic.stimulus)
+    unrestarted.apb = [a for a in traffic.stimulus.apb if a is not commands["restart"]]
+    ended = TriggerModel().run(unrestarted).histogram.results[1]
+    assert ended.cycle == end, f"the model's second run ends with the capture in cycle {ended.cycle}, planned {end}"
+
+    # the model: the first run ends at bunch 55 of orbit 2, the second is abandoned by a command up to eight
+    # cycles after its last capture and ends otherwise, and the next run ends at bunch 55 of orbit 7
+    aborts = [cycle for cycle, what, *rest in hist.log if what == "run_abandoned"]
+    if abandoned:
+        assert aborts == [restart], f"model abandons runs at {aborts}, expected at {restart}"
+        assert len(hist.results) == 2, f"model runs that ended: {[crossing_of(r.cycle) for r in hist.results]}"
+        before, after = hist.results
+        shown = before
+    else:
+        assert not aborts, f"model abandons runs at {aborts}"
+        assert len(hist.results) == 3, f"model runs that ended: {[crossing_of(r.cycle) for r in hist.results]}"
+        before, middle, after = hist.results
+        assert middle == ended, "model's second run differs from the run without the command"
+        shown = ended
+    assert crossing_of(before.cycle) == 2 * ORBIT + WINDOW_START - 1, f"model first run ends {before.cycle}"
+    assert crossing_of(after.cycle) == NEXT_END, f"model's next run ends in crossing {crossing_of(after.cycle)}"
+
+    # the run that ends must differ from the run before, so that results or delays of the wrong one would show
+    gap_links = [link for link in range(NUM_LINKS) if not before.no_gap[link]]
+    kept = delays_after(before, config.delays)
+    staged = delays_after(ended, kept)
+    assert [ended.phases[link] for link in gap_links] != [before.phases[link] for link in gap_links], "phases"
+    assert ended.no_gap != before.no_gap, "the ending run has the same links without a gap"
+    if auto_align:
+        assert ended.out_of_range != before.out_of_range, "the ending run has the same links out of range"
+        assert staged != kept, "the ending run stages the same delays"
+    dut._log.info("command in cycle %d, %d cycles after the last capture of the run in cycle %d (crossing %d); "
+                  "first run ends in crossing %d, next run in crossing %d, the run is %s", restart, offset, end,
+                  crossing_of(end), crossing_of(before.cycle), crossing_of(after.cycle),
+                  "abandoned" if abandoned else "ended")
+
+    failures = defaultdict(list)
+    second = commands["second"].cycle
+
+    def near_end(cycle):
+        return not abandoned and abs(cycle - run_end) <= END_MARGIN
+
+    def running(cycle):
+        """A run is pending from the second command until the next run ends, but for the cycles between
+        the end of the second run and the command."""
+        if not second < cycle < after.cycle:
+            return False
+        return abandoned or cycle < run_end - END_MARGIN or cycle > restart
+
+    # BUSY from each command until its run ends, never together with DONE
+    for record in polls:
+        status = record.read_data
+        cycle = record.cycle
+        where = f"HIST_STATUS {status:#x} in cycle {cycle} (crossing {crossing_of(cycle)})"
+        if status & BUSY and status & DONE:
+            failures["busy and done"].append(where)
+        if (commands["first"].cycle < cycle < before.cycle or running(cycle)) and status & (BUSY | DONE) != BUSY:
+            failures["status"].append(f"{where}: a run is pending, BUSY must be set and DONE clear")
+        # the second run's delays are applied after the command, which leaves APPLIED for the next run
+        if second < cycle < after.cycle and status & APPLIED:
+            failures["status"].append(f"{where}: APPLIED set before the next run ends")
+        if cycle >= after.cycle + SETTLE and status & (BUSY | DONE) != DONE:
+            failures["status"].append(f"{where}: the next run has ended, DONE must be set and BUSY clear")
+
+    # the first run's results until the second run ends, then those of the run that ended until the next
+    # run ends, then the next run's
+    phase_words = [REGS.address("HIST_PHASE", i) for i in range(8)]
+    irq_clear = commands["irq clear"].cycle
+    delay_words_read = {REGS.address("LINK_DELAY", w) | active: (w, name) for w in range(4)
+                        for active, name in ((0, "staging"), (ACTIVE_OFFSET, "active"))}
+    seen = set()
+    for record in extra:
+        cycle = record.cycle
+        address = record.address
+        value = record.read_data
+        if address in delay_words_read or near_end(cycle):
+            continue
+        if before.cycle + SETTLE <= cycle < after.cycle:
+            result = before if abandoned or cycle < run_end else shown
+            when = "before the second run ends" if result is before else "after the second run"
+        elif cycle >= after.cycle + SETTLE:
+            result, when = after, "after the next run"
+        else:
+            continue
+        if restart < cycle < after.cycle:
+            seen.add(address)
+        where = f"cycle {cycle} (crossing {crossing_of(cycle)}), {when}"
+        if address in phase_words:
+            index = phase_words.index(address)
+            wrong = {link: phase for link, phase in phase_bytes(value, index).items()
+                     if not result.no_gap[link] and phase != result.phases[link]}
+            if wrong:
+                failures["phases"].append(f"HIST_PHASE{index} {value:#010x} in {where}: links {sorted(wrong)} read "
+                                          f"{[wrong[l] for l in sorted(wrong)]}, model "
+                                          f"{[result.phases[l] for l in sorted(wrong)]}")
+        elif address == REGS.address("HIST_NO_GAP") and value != bits(result.no_gap):
+            failures["results"].append(f"HIST_NO_GAP {value:#010x} in {where}, model {bits(result.no_gap):#010x}")
+        elif address == REGS.address("HIST_OUT_OF_RANGE") and value != bits(result.out_of_range):
+            failures["results"].append(f"HIST_OUT_OF_RANGE {value:#010x} in {where}, model "
+                                       f"{bits(result.out_of_range):#010x}")
+        elif address == REGS.address("IRQ_STATUS") and irq_clear < cycle < after.cycle:
+            want = not abandoned and cycle > run_end
+            if bool(value & HIST_DONE_IRQ) != want:
+                failures["interrupt"].append(f"IRQ_STATUS.HIST_DONE {int(bool(value & HIST_DONE_IRQ))} in {where}, "
+                                             f"expected {int(want)}")
+        elif address == REGS.address("STATUS") and running(cycle) and not value & STATUS_HIST_BUSY:
+            failures["status"].append(f"STATUS.HIST_BUSY clear in {where}")
+
+    # staging holds the first run's delays until the second run stages its own, and the active copies
+    # until the BC0 after that; an abandoned run stages nothing
+    bc0 = first + XING * NEXT_BC0
+    delays_seen = set()
+    for record in extra:
+        cycle = record.cycle
+        if record.address not in delay_words_read or not second < cycle <= after.cycle or near_end(cycle):
+            continue
+        word, name = delay_words_read[record.address]
+        if abandoned:
+            want = kept
+        elif name == "staging":
+            want = kept if cycle < run_end else staged
+        elif bc0 <= cycle < bc0 + XING:
+            continue
+        else:
+            want = kept if cycle < bc0 else staged
+        if cycle > restart and (abandoned or name == "staging" or cycle > bc0):
+            delays_seen.add(record.address)
+        if record.read_data != delay_words(want)[word]:
+            failures["delays"].append(f"{name} LINK_DELAY{word} {record.read_data:#010x} in cycle {cycle} (crossing "
+                                      f"{crossing_of(cycle)}), expected {delay_words(want)[word]:#010x}")
+
+    # every result, interrupt and delay word is read between the command and the end of the next run
+    results_read = set(phase_words) | {REGS.address(name) for name in ("HIST_NO_GAP", "HIST_OUT_OF_RANGE",
+                                                                        "IRQ_STATUS", "STATUS")}
+    unread = sorted((results_read - seen) | (set(delay_words_read) - delays_seen))
+    if unread:
+        failures["coverage"].append(f"registers {[hex(a) for a in unread]} not read between the command and the end "
+                                    f"of the next run")
+    conclude(dut, traffic, failures)
 
 
 def start_offset():
@@ -462,12 +674,4 @@ async def first_command_near_bc0(dut):
     if late_words != set(range(8)):
         failures["phases"].append(f"HIST_PHASE words {sorted(set(range(8)) - late_words)} not read after the run")
 
-    failures["model comparison"] += traffic.failures
-    failures["model comparison"] += [f"read of {a.address:#06x} in cycle {a.cycle} has no model value"
-                                     for a in traffic.reads_unscored]
-    failed = {kind: texts for kind, texts in failures.items() if texts}
-    for kind, texts in failed.items():
-        dut._log.error("%s: %d failures", kind, len(texts))
-        for text in texts[:4]:
-            dut._log.error("  %s", text)
-    assert not failed, "failures: " + ", ".join(f"{kind} {len(texts)}" for kind, texts in failed.items())
+    conclude(dut, traffic, failures)
