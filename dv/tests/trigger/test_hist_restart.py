@@ -64,6 +64,7 @@ START_CROSSINGS = 5 * ORBIT + 16
 
 BUSY, DONE, APPLIED = 1, 2, 4
 HIST_DONE_IRQ = REGS["IRQ_STATUS"].encode(HIST_DONE=1)
+PHASE_WORDS = [REGS.address("HIST_PHASE", i) for i in range(8)]
 STATUS_HIST_BUSY = REGS["STATUS"].encode(HIST_BUSY=1)
 EXTRA_READS = ([("HIST_PHASE", i, False) for i in range(8)]
                + [("HIST_NO_GAP", 0, False), ("HIST_OUT_OF_RANGE", 0, False), ("IRQ_STATUS", 0, False),
@@ -195,11 +196,49 @@ async def issue(env, accesses):
         record = await env.access(write, address, data, setup_cycle=setup)
         assert record.setup == setup, f"{label} access set up in cycle {record.setup}, planned {setup}"
         assert not (write and record.error), f"{label} write answered with pslverr"
-        if address in [REGS.address("HIST_PHASE", i) for i in range(8)]:
+        if address in PHASE_WORDS:
             # the phase of a link without a gap is not specified, so phases are compared per link
             record.check = False
         records.append((label, record))
     return records
+
+
+def check_result(failures, address, value, result, where):
+    """Check a read of a phase word, HIST_NO_GAP or HIST_OUT_OF_RANGE against a run's results. False
+    for any other register."""
+    if address in PHASE_WORDS:
+        index = PHASE_WORDS.index(address)
+        wrong = {link: phase for link, phase in phase_bytes(value, index).items()
+                 if not result.no_gap[link] and phase != result.phases[link]}
+        if wrong:
+            failures["phases"].append(f"HIST_PHASE{index} {value:#010x} in {where}: links {sorted(wrong)} read "
+                                      f"{[wrong[l] for l in sorted(wrong)]}, model "
+                                      f"{[result.phases[l] for l in sorted(wrong)]}")
+    elif address == REGS.address("HIST_NO_GAP"):
+        if value != bits(result.no_gap):
+            failures["results"].append(f"HIST_NO_GAP {value:#010x} in {where}, model {bits(result.no_gap):#010x}")
+    elif address == REGS.address("HIST_OUT_OF_RANGE"):
+        if value != bits(result.out_of_range):
+            failures["results"].append(f"HIST_OUT_OF_RANGE {value:#010x} in {where}, model "
+                                       f"{bits(result.out_of_range):#010x}")
+    else:
+        return False
+    return True
+
+
+def by_kind(records):
+    """The writes by label, the HIST_STATUS polls and the other reads."""
+    commands = {label: record for label, record in records if record.write}
+    polls = [record for label, record in records if label == "poll"]
+    extra = [record for label, record in records if label == "extra"]
+    return commands, polls, extra
+
+
+def without_restart(traffic, commands):
+    """The model's second run as it ends without the last command."""
+    unrestarted = copy.copy(traffic.stimulus)
+    unrestarted.apb = [a for a in traffic.stimulus.apb if a is not commands["restart"]]
+    return TriggerModel().run(unrestarted).histogram.results[1]
 
 
 def conclude(dut, traffic, failures):
@@ -227,6 +266,17 @@ async def lagged_links(env, rng, capture_phase):
     return lags, links, config
 
 
+async def one_orbit_runs(dut, rng, auto_align):
+    """The environment after reset, with lagged links and one-orbit runs from WINDOW_START set up."""
+    env = TriggerEnv(dut)
+    await env.reset()
+    _, links, config = await lagged_links(env, rng, CAPTURE_PHASE)
+    await env.write_all(direct_writes(DirectConfig(hist_auto_align=auto_align, hist_orbits=1,
+                                                   hist_window_start=WINDOW_START, hist_gap_len=8,
+                                                   hist_near_empty=0, hist_occ_level=16)))
+    return env, links, config
+
+
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def restart_during_pass(dut):
     """CMD.HIST_START while a one-orbit run scans its pass across BC0, completing HIST_RESTART_OFFSET
@@ -237,14 +287,7 @@ async def restart_during_pass(dut):
     HIST_STATUS is polled in every crossing and one other register read after each poll."""
     offset, auto_align = restart_setup()
     seed = run_seed()
-    rng = seeded(seed, 311 + offset + 100 * auto_align)
-    env = TriggerEnv(dut)
-    await env.reset()
-
-    lags, links, config = await lagged_links(env, rng, CAPTURE_PHASE)
-    await env.write_all(direct_writes(DirectConfig(hist_auto_align=auto_align, hist_orbits=1,
-                                                   hist_window_start=WINDOW_START, hist_gap_len=8,
-                                                   hist_near_empty=0, hist_occ_level=16)))
+    env, links, config = await one_orbit_runs(dut, seeded(seed, 311 + offset + 100 * auto_align), auto_align)
     source = OrbitGaps(seed * 17 + offset + 50 * auto_align)
     traffic = await start_traffic(env, orbit_length=ORBIT, crossings=CROSSINGS, links=links, source=source,
                                   front_end_offset=FRONT_END)
@@ -253,9 +296,7 @@ async def restart_during_pass(dut):
     records = await issue(env, plan_accesses(first, first + XING * RESTART_BC0 + offset - 2))
     model = await finish(env, traffic, dut._log)
 
-    commands = {label: record for label, record in records if record.write}
-    polls = [record for label, record in records if label == "poll"]
-    extra = [record for label, record in records if label == "extra"]
+    commands, polls, extra = by_kind(records)
     hist = model.histogram
     restart = commands["restart"].cycle
     bc0 = first + XING * RESTART_BC0
@@ -276,9 +317,7 @@ async def restart_during_pass(dut):
 
     # the abandoned run, as it would have ended without the restart command, must differ from the run
     # before, so that results or delays taken from it would show
-    unrestarted = copy.copy(traffic.stimulus)
-    unrestarted.apb = [a for a in traffic.stimulus.apb if a is not commands["restart"]]
-    abandoned = TriggerModel().run(unrestarted).histogram.results[1]
+    abandoned = without_restart(traffic, commands)
     assert crossing_of(abandoned.cycle) == RESTART_BC0 + WINDOW_START - 1, \
         f"the unrestarted run ends in crossing {crossing_of(abandoned.cycle)}"
     gap_links = [link for link in range(NUM_LINKS) if not before.no_gap[link]]
@@ -313,7 +352,6 @@ async def restart_during_pass(dut):
             failures["status"].append(f"{where}: the restarted run has ended, DONE must be set and BUSY clear")
 
     # the results of the first run until the restarted run ends, then those of the restarted run
-    phase_words = [REGS.address("HIST_PHASE", i) for i in range(8)]
     phases_read_late = set()
     for record in extra:
         cycle = record.cycle
@@ -326,19 +364,9 @@ async def restart_during_pass(dut):
         else:
             continue
         where = f"cycle {cycle} (crossing {crossing_of(cycle)}), {when}"
-        if address in phase_words:
-            index = phase_words.index(address)
-            wrong = {link: phase for link, phase in phase_bytes(value, index).items()
-                     if not result.no_gap[link] and phase != result.phases[link]}
-            if wrong:
-                failures["phases"].append(f"HIST_PHASE{index} {value:#010x} in {where}: links {sorted(wrong)} read "
-                                f"{[wrong[l] for l in sorted(wrong)]}, model {[result.phases[l] for l in sorted(wrong)]}")
-            if result is before and cycle > abandoned.cycle:
-                phases_read_late.add(index)
-        elif address == REGS.address("HIST_NO_GAP") and value != bits(result.no_gap):
-            failures["results"].append(f"HIST_NO_GAP {value:#010x} in {where}, model {bits(result.no_gap):#010x}")
-        elif address == REGS.address("HIST_OUT_OF_RANGE") and value != bits(result.out_of_range):
-            failures["results"].append(f"HIST_OUT_OF_RANGE {value:#010x} in {where}, model {bits(result.out_of_range):#010x}")
+        if check_result(failures, address, value, result, where):
+            if address in PHASE_WORDS and result is before and cycle > abandoned.cycle:
+                phases_read_late.add(PHASE_WORDS.index(address))
         elif address == REGS.address("IRQ_STATUS") and cycle > commands["irq clear"].cycle:
             if bool(value & HIST_DONE_IRQ) != (result is after):
                 failures["interrupt"].append(f"IRQ_STATUS.HIST_DONE {int(bool(value & HIST_DONE_IRQ))} in {where}")
@@ -379,14 +407,7 @@ async def restart_at_run_end(dut):
     after each poll."""
     offset, auto_align = end_setup()
     seed = run_seed()
-    rng = seeded(seed, 411 + offset + 100 * auto_align)
-    env = TriggerEnv(dut)
-    await env.reset()
-
-    lags, links, config = await lagged_links(env, rng, CAPTURE_PHASE)
-    await env.write_all(direct_writes(DirectConfig(hist_auto_align=auto_align, hist_orbits=1,
-                                                   hist_window_start=WINDOW_START, hist_gap_len=8,
-                                                   hist_near_empty=0, hist_occ_level=16)))
+    env, links, config = await one_orbit_runs(dut, seeded(seed, 411 + offset + 100 * auto_align), auto_align)
     source = OrbitGaps(seed * 19 + offset + 50 * auto_align)
     planned = {}
 
@@ -404,9 +425,7 @@ async def restart_at_run_end(dut):
     records = await issue(env, plan_accesses(first, end + offset - 2))
     model = await finish(env, traffic, dut._log)
 
-    commands = {label: record for label, record in records if record.write}
-    polls = [record for label, record in records if label == "poll"]
-    extra = [record for label, record in records if label == "extra"]
+    commands, polls, extra = by_kind(records)
     hist = model.histogram
     restart = commands["restart"].cycle
     run_end = end + RUN_END_CYCLES
@@ -418,9 +437,7 @@ async def restart_at_run_end(dut):
         return (cycle - first) // XING
 
     # the second run as it ends without the command, whose last capture must be the planned one
-    unrestarted = copy.copy(traffic.stimulus)
-    unrestarted.apb = [a for a in traffic.stimulus.apb if a is not commands["restart"]]
-    ended = TriggerModel().run(unrestarted).histogram.results[1]
+    ended = without_restart(traffic, commands)
     assert ended.cycle == end, f"the model's second run ends with the capture in cycle {ended.cycle}, planned {end}"
 
     # the model: the first run ends at bunch 55 of orbit 2, the second is abandoned by a command up to eight
@@ -484,7 +501,6 @@ async def restart_at_run_end(dut):
 
     # the first run's results until the second run ends, then those of the run that ended until the next
     # run ends, then the next run's
-    phase_words = [REGS.address("HIST_PHASE", i) for i in range(8)]
     irq_clear = commands["irq clear"].cycle
     delay_words_read = {REGS.address("LINK_DELAY", w) | active: (w, name) for w in range(4)
                         for active, name in ((0, "staging"), (ACTIVE_OFFSET, "active"))}
@@ -505,20 +521,9 @@ async def restart_at_run_end(dut):
         if restart < cycle < after.cycle:
             seen.add(address)
         where = f"cycle {cycle} (crossing {crossing_of(cycle)}), {when}"
-        if address in phase_words:
-            index = phase_words.index(address)
-            wrong = {link: phase for link, phase in phase_bytes(value, index).items()
-                     if not result.no_gap[link] and phase != result.phases[link]}
-            if wrong:
-                failures["phases"].append(f"HIST_PHASE{index} {value:#010x} in {where}: links {sorted(wrong)} read "
-                                          f"{[wrong[l] for l in sorted(wrong)]}, model "
-                                          f"{[result.phases[l] for l in sorted(wrong)]}")
-        elif address == REGS.address("HIST_NO_GAP") and value != bits(result.no_gap):
-            failures["results"].append(f"HIST_NO_GAP {value:#010x} in {where}, model {bits(result.no_gap):#010x}")
-        elif address == REGS.address("HIST_OUT_OF_RANGE") and value != bits(result.out_of_range):
-            failures["results"].append(f"HIST_OUT_OF_RANGE {value:#010x} in {where}, model "
-                                       f"{bits(result.out_of_range):#010x}")
-        elif address == REGS.address("IRQ_STATUS") and irq_clear < cycle < after.cycle:
+        if check_result(failures, address, value, result, where):
+            continue
+        if address == REGS.address("IRQ_STATUS") and irq_clear < cycle < after.cycle:
             want = not abandoned and cycle > run_end
             if bool(value & HIST_DONE_IRQ) != want:
                 failures["interrupt"].append(f"IRQ_STATUS.HIST_DONE {int(bool(value & HIST_DONE_IRQ))} in {where}, "
@@ -550,7 +555,7 @@ async def restart_at_run_end(dut):
                                       f"{crossing_of(cycle)}), expected {delay_words(want)[word]:#010x}")
 
     # every result, interrupt and delay word is read between the command and the end of the next run
-    results_read = set(phase_words) | {REGS.address(name) for name in ("HIST_NO_GAP", "HIST_OUT_OF_RANGE",
+    results_read = set(PHASE_WORDS) | {REGS.address(name) for name in ("HIST_NO_GAP", "HIST_OUT_OF_RANGE",
                                                                         "IRQ_STATUS", "STATUS")}
     unread = sorted((results_read - seen) | (set(delay_words_read) - delays_seen))
     if unread:
@@ -603,18 +608,10 @@ async def first_command_near_bc0(dut):
         reads.append((first + XING * crossing + EXTRA_SETUP_PHASE, False, REGS.address(name, index), "extra"))
     reads = [(setup, write, address, 0, label) for setup, write, address, label in reads
              if abs(setup - command[0]) >= ACCESS_CYCLES]
-    records = []
-    for setup, write, address, data, label in sorted(reads + [command]):
-        record = await env.access(write, address, data, setup_cycle=setup)
-        assert record.setup == setup, f"{label} access set up in cycle {record.setup}, planned {setup}"
-        if address in [REGS.address("HIST_PHASE", i) for i in range(8)]:
-            # the phase of a link without a gap is not specified, so phases are compared per link below
-            record.check = False
-        records.append((label, record))
+    records = await issue(env, sorted(reads + [command]))
     model = await finish(env, traffic, dut._log)
 
     written = next(record for label, record in records if label == "command")
-    assert not written.error, "CMD write answered with pslverr"
     assert written.cycle == bc0 + offset, \
         f"the command completes in cycle {written.cycle}, {written.cycle - bc0} cycles after the BC0 strobe"
     polls = [record for label, record in records if label == "poll"]
@@ -653,14 +650,13 @@ async def first_command_near_bc0(dut):
         elif record.cycle >= end_cycle + SETTLE and status & (BUSY | DONE) != DONE:
             failures["status"].append(f"{where}: the run has ended, DONE must be set and BUSY clear")
 
-    phase_words = [REGS.address("HIST_PHASE", i) for i in range(8)]
     late_words = set()
     for record in extra:
         if record.cycle < end_cycle + SETTLE:
             continue
         where = f"cycle {record.cycle} (crossing {crossing_of(record.cycle)})"
-        if record.address in phase_words:
-            index = phase_words.index(record.address)
+        if record.address in PHASE_WORDS:
+            index = PHASE_WORDS.index(record.address)
             late_words.add(index)
             wrong = {link: phase for link, phase in phase_bytes(record.read_data, index).items()
                      if want_phases[link] is not None and phase != want_phases[link]}
