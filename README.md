@@ -23,7 +23,7 @@ Giau-TRC is the trigger-and-readout concentrator of one 4 x 8 tile of 5 x 5-crys
 
 ## Release status
 
-Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then every item of the later work has been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. The local-DAQ port brought the unit `gt_ldq`, four top-level ports `ldq_axis_*` and the `LDQ_*` registers. It copies selected fragments from the main port into a buffer of its own and sends them as 32-bit words, and it never holds the main port. With `LDQ_CFG.ENABLE` clear, its reset value, the main stream, the throttle and every other output are as before, and `ldq_axis_tvalid` stays low. Lint now also checks every RTL file against the formatter. Three faults of the calibration landing have been fixed in the same tree: the calibration crossing now reaches `gt_l1b` from registers of `gt_cal`, the next descriptor shows in the cycle after a pop so that two-beat fragments leave every two cycles, and auto-align applies its delays at the BC0 that follows the run for a window that ends at the last bunch of the orbit. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. A later review fixed four more items. The macro models and the flop form of the RAM wrapper now give read data only in the cycle after the read, as the platform's macros promise, and the L1A FIFO read-ahead of `gt_l1b` and the reader of `gt_ldq`, which had kept data at the RAM output, now take it into registers of their own in that cycle. `gt_ldq` reads the type, length and calibration bit of a header from one header structure in `gt_pkg`. Auto-align no longer shows its delays in `HIST_STATUS.APPLIED` and the active copies before they act, at a window ending at bunch 0 with `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, and the specification no longer restricts that setting. The specification states what `HEADER_MISMATCH` counts at a resync strobe, and the model follows it and the `REJECT_COUNT` rule without a margin. A review of the whole released block fixed three more items. A resync strobe at phase 2 at the ports now cuts the crossing short for the calibration sequencer, as one at phase 1 did, so it fires nothing there and the crossing does not begin an orbit of the schedule (`calibration_cases_cut_*`). `CMD.HIST_START` during a run now abandons the run at the command, so a pass that ends before the restart no longer sets `DONE` or stages delays (`trigger_hist_restart_*`). The release of reset is now timed: a unit layout times its `rst_n`, the synchronized reset, like any other input, fails on negative recovery or removal slack at either corner, and meets removal with buffers at the root of its reset net, and `make synth` times recovery and removal of the full-size netlist. The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
+Release 1.0 is commit 2f1618a (tag `v1.0`), and the README of that commit gives the figures measured on it. Since then every item of the later work has been added. The cluster finder brought the unit `gt_clu`, a third trigger lane, a candidate column in the latency buffer and a candidate block in every normal fragment, whose header carries format version 1. Channel timing forms an amplitude-weighted time for every channel in the readout inputs and, by the `TIME_*` registers, flags or drops out-of-time channels. A normal fragment of an event with timing on carries eight timing words in each data block and format version 2. With timing off every fragment is as before. The calibration sequencer brought the unit `gt_cal`, a test-pulse port, the `CAL_*` registers, calibration events marked by header status bit 12 and a calibration word in the flag block, and a mask window in the alignment histogram. With the sequencer stopped and the mask off, every output and fragment is as before. The transverse-energy sums brought the unit `gt_met`, which forms the two components of the tile's transverse energy from per-tower coefficients in every crossing, sends them in words 5 and 6 of lane 2 and keeps them in the latency buffer's candidate part, from which a normal fragment carries them in its candidate block with header status bit 13. The `MET_*` registers set them, and a shadow hold in `CTRL` lets software stage a whole set of settings across BC0s and apply it at once. With `MET_CFG.ENABLE` and the hold clear, their reset values, every output and fragment is as before. The local-DAQ port brought the unit `gt_ldq`, four top-level ports `ldq_axis_*` and the `LDQ_*` registers. It copies selected fragments from the main port into a buffer of its own and sends them as 32-bit words, and it never holds the main port. With `LDQ_CFG.ENABLE` clear, its reset value, the main stream, the throttle and every other output are as before, and `ldq_axis_tvalid` stays low. Lint now also checks every RTL file against the formatter. Three faults of the calibration landing have been fixed in the same tree: the calibration crossing now reaches `gt_l1b` from registers of `gt_cal`, the next descriptor shows in the cycle after a pop so that two-beat fragments leave every two cycles, and auto-align applies its delays at the BC0 that follows the run for a window that ends at the last bunch of the orbit. Lanes 0 and 1 and the primitive latency are as in release 1.0. Two faults of release 1.0 have been fixed since: the lookup of a crossing cut short by a resync (`readout_resync_misplaced`), and an active setting word upset by a single event, which a unit could copy before the scrub repaired it (`trigger_parity_copy`). Every word now reaches the logic from its last applied copy while its parity is bad. A later review fixed four more items. The macro models and the flop form of the RAM wrapper now give read data only in the cycle after the read, as the platform's macros promise, and the L1A FIFO read-ahead of `gt_l1b` and the reader of `gt_ldq`, which had kept data at the RAM output, now take it into registers of their own in that cycle. `gt_ldq` reads the type, length and calibration bit of a header from one header structure in `gt_pkg`. Auto-align no longer shows its delays in `HIST_STATUS.APPLIED` and the active copies before they act, at a window ending at bunch 0 with `CAPTURE_PHASE` 1 and `BX_OFFSET` 0, and the specification no longer restricts that setting. The specification states what `HEADER_MISMATCH` counts at a resync strobe, and the model follows it and the `REJECT_COUNT` rule without a margin. A review of the whole released block fixed three more items. A resync strobe at phase 2 at the ports now cuts the crossing short for the calibration sequencer, as one at phase 1 did, so it fires nothing there and the crossing does not begin an orbit of the schedule (`calibration_cases_cut_*`). `CMD.HIST_START` during a run now abandons the run at the command, so a pass that ends before the restart no longer sets `DONE` or stages delays (`trigger_hist_restart_*`). The release of reset is now timed: a unit layout times its `rst_n`, the synchronized reset, like any other input, fails on negative recovery or removal slack at either corner, and meets removal with buffers at the root of its reset net, and `make synth` times recovery and removal of the full-size netlist. The specification now says that a histogram run ends nine cycles after its last capture, so that a `CMD.HIST_START` before then abandons it, and that after the command `HIST_STATUS.APPLIED` is set only for a later run's delays, as the design does. The model follows both (`trigger_hist_restart_end*`). The figures below are those of the current tree, except where a row says otherwise. Nothing in the known-issues list is a data corruption or a hang.
 
 ## Features
 
