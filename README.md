@@ -65,19 +65,19 @@ make regs       # regenerate the register package, C header and register manual
 
 CI runs `.ci/run`, which installs what the checks use (the Python packages of `dv/requirements.txt`, and `make`, `gcc`, `g++`, `perl` and `ccache` from Debian) and then runs `make coverage`, `make test`, `make formal`, `make mutants`, `make mutant-proofs`, and `make lint` followed by `make elab`, all at once. Every job of these stages (a test run, a Verilator build, a proof, a mutant row, or lint and elab together) holds one slot of a pool with one slot per processor, and each stage starts its longest jobs first by the measured times in `dv/times.tsv` ([dv/README.rst](dv/README.rst)). The machine thus stays busy to the end without running more jobs than it has processors, and a 2-core machine runs the same jobs two at a time. Each stage's output is printed once all have ended, followed by its exit status, wall time and counts, and the last line, `N passed, N failed`, adds up the tests of every stage: cocotb tests on the simulator and under Verilator, mutant rows, mutant proofs and formal proofs, with lint, elab and the coverage report as one check each. A stage that fails fails the run.
 
-The clean-clone run below was measured with `HOME=$(mktemp -d) CI=true bash .ci/run` in a fresh clone of commit 0575119, on the 8-core machine with 23 GB (load average 1.2 at the start, 11 to 15 from the run's own jobs, with the gate-level run `gls_short` beside it for its first ten minutes). The commits after it make the register generator refuse unknown keys (CI does not run it, and it gives the same files), mend a documentation table and give these figures here. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
+The clean-clone run below was measured with `HOME= CI=true bash .ci/run` (which makes a temporary home) in a fresh clone of commit 34ddd51, on the 8-core machine with 23 GB (load average 3.6 at the start, 10 to 13 from the run's own jobs). The commit after it gives these figures here. Wall times are from the start of the stages, which all begin together after the installs. Processor time is that of the stage's jobs.
 
 | Stage | Jobs | Wall time | Processor time | Longest job |
 |---|---|---|---|---|
-| `make coverage` | 246 runs, 39 Verilator builds, report | 25.9 min | 59.7 min | build of `gt_top`, 6.1 min |
-| `make test` | 248 runs (709 cocotb tests) | 25.8 min | 96.2 min | `readout_throughput_timing`, 3.1 min |
-| `make mutants` | 95 rows | 21.0 min | 19.6 min | m64, 85 s |
-| `make formal` | 30 proofs and cover runs | 8.3 min | 8.3 min | `evb_slots_cover`, 120 s |
-| `make mutant-proofs` | 11 proofs | 5.8 min | | m80, 141 s |
-| `make lint`, then `make elab` | 33 builds each | 77 s, 5 s | | |
-| whole run, after the installs | | 25.9 min | | |
+| `make coverage` | 252 runs, 39 Verilator builds, report | 21.5 min | 56.5 min | build of `gt_readout_tb`, 5.0 min |
+| `make test` | 254 runs (715 cocotb tests) | 21.3 min | 82.5 min | `readout_throughput_timing`, 2.2 min |
+| `make mutants` | 95 rows | 15.9 min | 18.3 min | m64, 65 s |
+| `make formal` | 30 proofs and cover runs | 7.7 min | 6.4 min | `evb_slots_cover`, 76 s |
+| `make mutant-proofs` | 11 proofs | 4.4 min | | m80, 95 s |
+| `make lint`, then `make elab` | 33 builds each | 52 s, 3 s | | |
+| whole run, after the installs | | 21.5 min | | |
 
-A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1550 passed, 0 failed` in 25.9 minutes, within the aim of half an hour. A 2-core machine has not been timed. It runs the same jobs two at a time, about 190 minutes of processor time in all, so it needs about an hour and a half, within CI's limit only while its cores are not shared.
+A stage's wall time includes the time its jobs waited for a slot, so the stages overlap and only the whole run's time adds up. The run ended with `1562 passed, 0 failed` in 21.5 minutes, within the aim of half an hour. A 2-core machine has not been timed. It runs the same jobs two at a time, about 170 minutes of processor time in all, so it needs about an hour and a half, within CI's limit only while its cores are not shared.
 
 Synthesis, equivalence, the gate-level runs, the layout and the Murphi models run outside CI from the make targets above, on a clean clone. The synthesis and layout steps need the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -99,7 +99,7 @@ Synthesis, equivalence, the gate-level runs, the layout and the Murphi models ru
 | throughput with calibration: the physics traffic above out of the gap window, and one calibration event without suppression every 512 crossings | never past WARNING, occupancy under 512 beats, no fragment lost | READY throughout (510 L1As over 24,000 crossings, 46 of them calibration events), high-water mark 216 beats, none lost | `READOUT_LONG=1 make test ONLY=calibration_cases_throughput_long` |
 | mutants | every row killed or proved equivalent, at most two waived | 95 live rows of 104, the 4 latest drawn from the lines changed for the resync cut of the calibration decision and the abandoned histogram run: 84 killed by their tests, 11 proved equivalent (six by eqy, m31, m52, m59, m60 and m80 by SymbiYosys miters of the unit's outputs), none waived, and 9 rows left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
 | event-slot protocol models | no violation, every cover point reached, each under 5 minutes | 275,850, 1,935,921, 618,073 and 347,598 states (protocol with three packets of a link deciding at once, the same with four L1As in flight, output, output at 16 runs), no violation, in 47 s, 83 s, 39 s and 52 s on the local-DAQ tree at a load average of 15 to 28, the second after a first run past 300 s at that load; the models and the protocol did not change since, and they were not run on this tree | `make model` |
-| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; `cal_pulse` states that no test pulse follows a decision cut short by a resync strobe; the longest is the cover run of `evb_slots` (120.2 s), in the CI run above | `make formal` |
+| formal proofs | every proof passes, a bounded one states its depth | 18 of 18 proofs pass (17 unbounded, `l1b_order` bounded at 14 cycles with an L1A FIFO of two entries and a run queue of two runs, so that it reaches a full FIFO and lost L1As), and all 12 cover runs reach their cases; every harness reads RAM data that is free in every cycle but the one after a read, and `l1b_order` fails in step 9 on the tree whose read-ahead kept an entry at the RAM output; `cal_pulse` states that no test pulse follows a decision cut short by a resync strobe; the longest is the cover run of `evb_slots` (75.7 s), in the CI run above | `make formal` |
 | cells and area, full size | (reported) | 1,195,444 cells (252,630 registers), 307,575 um2 with 65 macros (27 fakeram7_256x256, 4 fakeram7_64x256, 34 fakeram_256x128, 2,949,120 bits), the L1A FIFO entry of 858 bits in its four macros and the local-DAQ buffer in two; largest array in flops 3,520 bits | `make synth` |
 | setup slack, slow corner, 384 MHz | no negative slack | +562.6 ps by the synthesis estimate of wires and clock tree, built with 650 ps held back for the layout (`SYN_TOP_MARGIN`), at the product registers of `gt_met`; +940.0 ps by static timing with ideal clocks. With 550 ps held back the estimate was -40.3 ps at the isolation product of `gt_clu`, behind a setting register that fans out to every multiplier (static timing +473.4 ps), while the unit's own layout meets setup by 685.2 ps | `make synth` |
 | hold slack, fast corner, before the clock tree | reported | -19.6 ps (ideal clocks, no hold buffers, repaired by the layout) | `make synth` |
@@ -124,7 +124,7 @@ All twelve long throughput runs were repeated on the RTL of this tree and gave t
 - The layouts are of units, each with its own clock tree, and the wires between units are not counted. A layout of the whole block has not been run, so the synchronized reset is timed in each unit from the block's port delays (50 ps and 30 percent of the period), and its path from the synchronizer of `gt_top` to the units is timed only with an ideal net in `make synth`. The worst BC hold slacks left are small (8.0 ps in `gt_srp`, 8.4 ps in `gt_rin`). The port check on the fifteen layouts follows 44 connections between units and the local-DAQ chip port.
 - The proof that every L1A gives one descriptor in order (`l1b_order`) is bounded. It runs with an L1A FIFO of two entries and a run queue of two runs, at 14 cycles, where its cover run reaches a full FIFO, a lost L1A, a lost L1A into a full run queue, a merge and a tracked lost descriptor. At four FIFO entries the bound reached only 12 cycles in the 3 minutes allowed for one proof, and no unbounded proof was obtained. The product's 64 entries and 16 runs are covered by `l1b_classes`, the Murphi models and simulation.
 - The event-slot model holds any three packets of a link with channel decisions in flight, but it does not model the close path from a link to the event builder, so two closes of one link a few cycles apart are checked only by simulation (`readout_third_packet`) and the checker of `gt_evb_slots` (doc/event_protocol.rst).
-- The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks, which took 3.1 s to 17.8 s in the CI run above.
+- The deep event-protocol model once went past its 300 s limit under a machine load of about 15 (83 s to 208 s when run alone). The proof `evb_out`, which once took 616 s under such a load, now runs as three tasks, which took 1.4 s to 9.2 s in the CI run above.
 - Hold (-19.6 ps) and removal (-3.5 ps) at the fast corner are negative before the clock and reset trees (`make synth`). Both are left to the layout, whose check fails on either.
 - The model places missing and timeout closes at the cycle in which they leave a link, as the specification gives, but normal and error closes do not queue with them, because the specification gives a normal close only as at most 8 cycles after the trailer. It still lets `RL_COUNT_E.LISTED` and `REJECT_COUNT` fall short by the channels listed within 8 cycles and the reject decisions made within 16 cycles before a resync, whose counts the specification does not fix. `readout_overload_reject` asserts that none of its decisions falls in that margin.
 - Every test runs twice in CI, once on the simulator and once under Verilator for coverage. `csr_map_two_state` runs on the simulator only, because Verilator applies a reset that is low from time 0 only at the first clock edge and its random start state then shows in the first cycle.
